@@ -116,10 +116,13 @@ module mkv_dma
   // every flop. The reset itself only reaches async pins: rst_hold_q is set by
   // it and shifts out on the free-running clock.
   // ------------------------------------------------------------------------
+  logic                                             rst_hold_en;
+  assign rst_hold_en = rst_hold_q[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_hold_q <= '1;
-    end else if (rst_hold_q[0]) begin
+    end else if (rst_hold_en) begin
       rst_hold_q <= rst_hold_q >> 1;
     end
   end
@@ -295,10 +298,13 @@ module mkv_dma
   // ------------------------------------------------------------------------
   assign quiescent_d = rf_stop & ~rf_in_flight & ~ctx_active & ~obi_active & ~align_active;
 
+  logic quiescent_en;
+  assign quiescent_en = quiescent_d ^ quiescent_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiescent_q <= 1'b0;
-    end else if (quiescent_d != quiescent_q) begin
+    end else if (quiescent_en) begin
       quiescent_q <= quiescent_d;
     end
   end

@@ -105,12 +105,15 @@ module mkv_dma_align
     emit1.valid = pk_live & pk_full & rsp_tag_i.last & (pk_rem_cnt != '0);
   end
 
+  logic pk_en;
+  assign pk_en = pk_live;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pk_bytes_q <= '0;
       pk_cnt_q   <= '0;
       pk_addr_q  <= '0;
-    end else if (pk_live) begin
+    end else if (pk_en) begin
       pk_bytes_q <= pk_rest;
       pk_cnt_q   <= pk_rem_cnt;
       pk_addr_q  <= emit1.valid ? pk_addr2 : (emit0.valid ? pk_addr1 : pk_addr0);
@@ -133,37 +136,49 @@ module mkv_dma_align
 
   assign tx_skid_overflow_o = skid_q.valid & emit1.valid;
 
+  logic tx_out_valid_en;
+  assign tx_out_valid_en = tx_out_d.valid | tx_out_q.valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_out_q.valid <= 1'b0;
-    end else if (tx_out_d.valid || tx_out_q.valid) begin
+    end else if (tx_out_valid_en) begin
       tx_out_q.valid <= tx_out_d.valid;
     end
   end
+
+  logic tx_out_en;
+  assign tx_out_en = tx_out_d.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_out_q.addr <= '0;
       tx_out_q.data <= '0;
-    end else if (tx_out_d.valid) begin
+    end else if (tx_out_en) begin
       tx_out_q.addr <= tx_out_d.addr;
       tx_out_q.data <= tx_out_d.data;
     end
   end
 
+  logic skid_valid_en;
+  assign skid_valid_en = skid_d.valid | skid_q.valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_q.valid <= 1'b0;
-    end else if (skid_d.valid || skid_q.valid) begin
+    end else if (skid_valid_en) begin
       skid_q.valid <= skid_d.valid;
     end
   end
+
+  logic skid_en;
+  assign skid_en = skid_d.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_q.addr <= '0;
       skid_q.data <= '0;
-    end else if (skid_d.valid) begin
+    end else if (skid_en) begin
       skid_q.addr <= skid_d.addr;
       skid_q.data <= skid_d.data;
     end
@@ -244,34 +259,48 @@ module mkv_dma_align
     end
   end
 
+  logic fd_ptr_en;
+  assign fd_ptr_en = fd_skip | fd_done;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fd_ptr_q <= '0;
-    end else if (fd_skip || fd_done) begin
+    end else if (fd_ptr_en) begin
       fd_ptr_q <= fd_ptr_q + 1'b1;
     end
   end
 
+  logic fd_act_en;
+  assign fd_act_en = fd_start | fd_done;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fd_act_q <= 1'b0;
-    end else if (fd_start || fd_done) begin
+    end else if (fd_act_en) begin
       fd_act_q <= fd_start;
     end
   end
+
+  logic rd_ptr_en;
+  assign rd_ptr_en = fd_start | rd_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_left_q <= '0;
       rd_addr_q <= '0;
-    end else if (fd_start) begin
-      rd_left_q <= fd_job.n_rx;
-      rd_addr_q <= fd_job.pbuf_start;
-    end else if (rd_issue) begin
-      rd_left_q <= rd_left_q - 1'b1;
-      rd_addr_q <= step_word(rd_addr_q, 2'd1);
+    end else if (rd_ptr_en) begin
+      if (fd_start) begin
+        rd_left_q <= fd_job.n_rx;
+        rd_addr_q <= fd_job.pbuf_start;
+      end else begin
+        rd_left_q <= rd_left_q - 1'b1;
+        rd_addr_q <= step_word(rd_addr_q, 2'd1);
+      end
     end
   end
+
+  logic rot_en;
+  assign rot_en = fd_start | rot_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,40 +311,48 @@ module mkv_dma_align
       off_q     <= '0;
       end_q     <= '0;
       prev_q    <= '0;
-    end else if (fd_start) begin
-      wr_left_q <= fd_job.n_obi;
-      q_left_q  <= fd_job.n_q;
-      half_q    <= 1'b0;
-      first_q   <= 1'b1;
-      off_q     <= fd_job.off;
-      end_q     <= fd_job.end_lane;
-      prev_q    <= '0;
-    end else if (rot_go) begin
-      wr_left_q <= wr_left_q - 1'b1;
-      q_left_q  <= q_need ? q_left_q - 1'b1 : q_left_q;
-      half_q    <= q_need ? ~half_q : half_q;
-      first_q   <= 1'b0;
-      prev_q    <= q_cur;
+    end else if (rot_en) begin
+      if (fd_start) begin
+        wr_left_q <= fd_job.n_obi;
+        q_left_q  <= fd_job.n_q;
+        half_q    <= 1'b0;
+        first_q   <= 1'b1;
+        off_q     <= fd_job.off;
+        end_q     <= fd_job.end_lane;
+        prev_q    <= '0;
+      end else begin
+        wr_left_q <= wr_left_q - 1'b1;
+        q_left_q  <= q_need ? q_left_q - 1'b1 : q_left_q;
+        half_q    <= q_need ? ~half_q : half_q;
+        first_q   <= 1'b0;
+        prev_q    <= q_cur;
+      end
     end
   end
 
   // RX read: address out now, data RamRdLat (2) cycles later.
+  logic rd_valid_en;
+  assign rd_valid_en = rd_issue | rd_q.valid | rd_v1_q | rd_v2_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_q.valid <= 1'b0;
       rd_v1_q    <= 1'b0;
       rd_v2_q    <= 1'b0;
-    end else if (rd_issue || rd_q.valid || rd_v1_q || rd_v2_q) begin
+    end else if (rd_valid_en) begin
       rd_q.valid <= rd_issue;
       rd_v1_q    <= rd_q.valid;
       rd_v2_q    <= rd_v1_q;
     end
   end
 
+  logic rd_req_en;
+  assign rd_req_en = rd_issue;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_q.addr <= '0;
-    end else if (rd_issue) begin
+    end else if (rd_req_en) begin
       rd_q.addr <= rd_addr_q;
     end
   end

@@ -177,6 +177,25 @@ module mkv_dma_ctx
   ring_req_t                  release_q;
   job_wb_t                    wb_q;
 
+  // Flop enables, one per flop group
+  logic                       pick_en;
+  logic                       p_valid_en;
+  logic                       ld_valid_en;
+  logic                       l1_en;
+  logic                       l2_en;
+  logic                       l3_en;
+  logic                       l4_en;
+  logic                       load_ptr_en;
+  logic      [  NumSlots-1:0] job_en;
+  logic      [  NumSlots-1:0] slot_en;
+  logic      [  NumSlots-1:0] abort_en;
+  logic      [  NumSlots-1:0] err_en;
+  logic                       retire_ptr_en;
+  logic                       commit_en;
+  logic                       release_en;
+  logic                       wb_en;
+  logic                       wb_in_en;
+
   assign alloc_slot = alloc_ptr_q[SlotW-1:0];
   assign retire_slot = retire_ptr_q[SlotW-1:0];
   assign can_alloc_o = ~((alloc_ptr_q[SlotW] != retire_ptr_q[SlotW]) &&
@@ -185,10 +204,13 @@ module mkv_dma_ctx
   // ------------------------------------------------------------------------
   // Pick: allocate the slot, remember the ring one-hot for the muxes
   // ------------------------------------------------------------------------
+  assign pick_en = grant_valid_i;
+  assign p_valid_en = grant_valid_i | p_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr_q <= '0;
-    end else if (grant_valid_i) begin
+    end else if (pick_en) begin
       alloc_ptr_q <= alloc_ptr_q + 1'b1;
     end
   end
@@ -196,7 +218,7 @@ module mkv_dma_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p_valid_q <= 1'b0;
-    end else if (grant_valid_i || p_valid_q) begin
+    end else if (p_valid_en) begin
       p_valid_q <= grant_valid_i;
     end
   end
@@ -206,7 +228,7 @@ module mkv_dma_ctx
       p_flat_q   <= '0;
       p_slot_q   <= '0;
       p_onehot_q <= '0;
-    end else if (grant_valid_i) begin
+    end else if (pick_en) begin
       p_flat_q   <= grant_flat_i;
       p_slot_q   <= alloc_slot;
       p_onehot_q <= grant_i;
@@ -377,13 +399,20 @@ module mkv_dma_ctx
     job_d.out_overrun = l4_q.out_overrun;
   end
 
+  assign ld_valid_en = p_valid_q | l1_valid_q | l2_valid_q | l3_valid_q | l4_valid_q;
+  assign l1_en       = p_valid_q;
+  assign l2_en       = l1_valid_q;
+  assign l3_en       = l2_valid_q;
+  assign l4_en       = l3_valid_q;
+  assign load_ptr_en = l4_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l1_valid_q <= 1'b0;
       l2_valid_q <= 1'b0;
       l3_valid_q <= 1'b0;
       l4_valid_q <= 1'b0;
-    end else if (p_valid_q || l1_valid_q || l2_valid_q || l3_valid_q || l4_valid_q) begin
+    end else if (ld_valid_en) begin
       l1_valid_q <= p_valid_q;
       l2_valid_q <= l1_valid_q;
       l3_valid_q <= l2_valid_q;
@@ -391,27 +420,35 @@ module mkv_dma_ctx
     end
   end
 
-  // Pipeline data: only read behind its valid bit.
-  always_ff @(posedge clk_i) begin
-    if (p_valid_q) begin
+  // Stage registers carry ring, slot and flags: reset like the valid bits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_q <= '0;
+    end else if (l1_en) begin
       l1_q <= l1_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (l1_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_q <= '0;
+    end else if (l2_en) begin
       l2_q <= l2_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (l2_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_q <= '0;
+    end else if (l3_en) begin
       l3_q <= l3_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (l3_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l4_q <= '0;
+    end else if (l4_en) begin
       l4_q <= l4_d;
     end
   end
@@ -419,7 +456,7 @@ module mkv_dma_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_ptr_q <= '0;
-    end else if (l4_valid_q) begin
+    end else if (load_ptr_en) begin
       load_ptr_q <= load_ptr_q + 1'b1;
     end
   end
@@ -438,9 +475,16 @@ module mkv_dma_ctx
     assign retire_hit = rt_go & (retire_slot == slot_t'(s));
     assign err_hit    = rsp_valid_i & rsp_err_i & (rsp_slot_i == slot_t'(s));
     assign kill_now[s] = valid_q[s] & kill_pad[slot_flat_q[s]];
+    assign job_en[s]   = l4_valid_q & (l4_q.id.slot == slot_t'(s));
+    assign slot_en[s]  = alloc_hit | retire_hit;
+    assign abort_en[s] = alloc_hit | kill_now[s];
+    assign err_en[s]   = alloc_hit | err_hit;
 
-    always_ff @(posedge clk_i) begin
-      if (l4_valid_q && l4_q.id.slot == slot_t'(s)) begin
+    // Reset so that a retire or commit read of an empty slot never carries X.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_q[s] <= '0;
+      end else if (job_en[s]) begin
         job_q[s] <= job_d;
       end
     end
@@ -449,7 +493,7 @@ module mkv_dma_ctx
       if (!rst_ni) begin
         valid_q[s]     <= 1'b0;
         slot_flat_q[s] <= '0;
-      end else if (alloc_hit || retire_hit) begin
+      end else if (slot_en[s]) begin
         valid_q[s]     <= alloc_hit;
         slot_flat_q[s] <= alloc_hit ? grant_flat_i : slot_flat_q[s];
       end
@@ -459,7 +503,7 @@ module mkv_dma_ctx
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         abort_q[s] <= 1'b0;
-      end else if (alloc_hit || kill_now[s]) begin
+      end else if (abort_en[s]) begin
         abort_q[s] <= ~alloc_hit;
       end
     end
@@ -467,7 +511,7 @@ module mkv_dma_ctx
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         err_q[s] <= 1'b0;
-      end else if (alloc_hit || err_hit) begin
+      end else if (err_en[s]) begin
         err_q[s] <= ~alloc_hit;
       end
     end
@@ -502,10 +546,12 @@ module mkv_dma_ctx
     rt_wb.out_overrun = rt_job.out_overrun;
   end
 
+  assign retire_ptr_en = rt_go;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_ptr_q <= '0;
-    end else if (rt_go) begin
+    end else if (retire_ptr_en) begin
       retire_ptr_q <= retire_ptr_q + 1'b1;
     end
   end
@@ -516,12 +562,16 @@ module mkv_dma_ctx
   assign commit_accept = commit_q.valid & commit_ready_i;
   assign commit_cancel = commit_q.valid & ~commit_ready_i &
                          (kill_pad[commit_wb_q.flat] | abort_pad[commit_wb_q.flat]);
+  assign commit_en = rt_commit | commit_accept | commit_cancel;
+  assign release_en = rt_go | release_q.valid;
+  assign wb_en = rt_go | wb_q.valid;
+  assign wb_in_en = commit_accept | commit_cancel | wb_in_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_q    <= '0;
       commit_wb_q <= '0;
-    end else if (rt_commit || commit_accept || commit_cancel) begin
+    end else if (commit_en) begin
       commit_q.valid   <= rt_commit;
       commit_q.ring    <= rt_job.ring;
       commit_q.buf_idx <= rt_job.buf_idx;
@@ -535,7 +585,7 @@ module mkv_dma_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= '0;
-    end else if (rt_go || release_q.valid) begin
+    end else if (release_en) begin
       release_q.valid <= rt_go & ~rt_job.dir_in & ~rt_dead;
       release_q.ring  <= rt_job.ring;
     end
@@ -545,7 +595,7 @@ module mkv_dma_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_q <= '0;
-    end else if (rt_go || wb_q.valid) begin
+    end else if (wb_en) begin
       wb_q       <= rt_wb;
       wb_q.valid <= rt_go & ~rt_commit;
     end
@@ -555,7 +605,7 @@ module mkv_dma_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_in_q <= '0;
-    end else if (commit_accept || commit_cancel || wb_in_q.valid) begin
+    end else if (wb_in_en) begin
       wb_in_q        <= commit_wb_q;
       wb_in_q.valid  <= commit_accept | commit_cancel;
       wb_in_q.killed <= commit_cancel;

@@ -33,33 +33,45 @@ module mkv_dma_fifo #(
     return (idx == IdxW'(Depth - 1)) ? '0 : idx + 1'b1;
   endfunction
 
+  logic wr_idx_en;
+  assign wr_idx_en = push;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_idx_q <= '0;
-    end else if (push) begin
+    end else if (wr_idx_en) begin
       wr_idx_q <= next_idx(wr_idx_q);
     end
   end
 
+  logic rd_idx_en;
+  assign rd_idx_en = pop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_idx_q <= '0;
-    end else if (pop) begin
+    end else if (rd_idx_en) begin
       rd_idx_q <= next_idx(rd_idx_q);
     end
   end
 
+  logic count_en;
+  assign count_en = push ^ pop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (push != pop) begin
+    end else if (count_en) begin
       count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
     end
   end
 
   // Storage is data only: read solely while count_q says it is valid.
+  logic mem_en;
+  assign mem_en = push;
+
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (mem_en) begin
       mem_q[wr_idx_q] <= wdata_i;
     end
   end

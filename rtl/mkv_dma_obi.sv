@@ -80,6 +80,7 @@ module mkv_dma_obi
   obi_tag_t                             rsp_tag_q;
 
   logic      [NumSlots-1:0][OutstW-1:0] outst_q;
+  logic      [NumSlots-1:0]             outst_en;
 
   // ------------------------------------------------------------------------
   // Job start: take the next loaded slot; a job with no transfer is passed on
@@ -111,21 +112,30 @@ module mkv_dma_obi
 
   assign wdata_pop_o = (gen_issue & ~gen_in_q) | gen_drop;
 
+  logic gen_ptr_en;
+  assign gen_ptr_en = gen_skip | gen_done;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_ptr_q <= '0;
-    end else if (gen_skip || gen_done) begin
+    end else if (gen_ptr_en) begin
       gen_ptr_q <= gen_ptr_q + 1'b1;
     end
   end
 
+  logic gen_act_en;
+  assign gen_act_en = gen_start | gen_done;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_act_q <= 1'b0;
-    end else if (gen_start || gen_done) begin
+    end else if (gen_act_en) begin
       gen_act_q <= gen_start;
     end
   end
+
+  logic gen_en;
+  assign gen_en = gen_start | gen_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,19 +146,21 @@ module mkv_dma_obi
       gen_last_q  <= 1'b0;
       gen_off_q   <= '0;
       gen_end_q   <= '0;
-    end else if (gen_start) begin
-      gen_in_q    <= gen_job.dir_in;
-      gen_left_q  <= gen_job.n_obi;
-      gen_word_q  <= gen_job.addr[ObiAddrW-1:2];
-      gen_first_q <= 1'b1;
-      gen_last_q  <= (gen_job.n_obi == ReqCntW'(1));
-      gen_off_q   <= gen_job.off;
-      gen_end_q   <= gen_job.end_lane;
-    end else if (gen_step) begin
-      gen_left_q  <= gen_left_q - 1'b1;
-      gen_word_q  <= gen_word_q + 1'b1;
-      gen_first_q <= 1'b0;
-      gen_last_q  <= (gen_left_q == ReqCntW'(2));
+    end else if (gen_en) begin
+      if (gen_start) begin
+        gen_in_q    <= gen_job.dir_in;
+        gen_left_q  <= gen_job.n_obi;
+        gen_word_q  <= gen_job.addr[ObiAddrW-1:2];
+        gen_first_q <= 1'b1;
+        gen_last_q  <= (gen_job.n_obi == ReqCntW'(1));
+        gen_off_q   <= gen_job.off;
+        gen_end_q   <= gen_job.end_lane;
+      end else begin
+        gen_left_q  <= gen_left_q - 1'b1;
+        gen_word_q  <= gen_word_q + 1'b1;
+        gen_first_q <= 1'b0;
+        gen_last_q  <= (gen_left_q == ReqCntW'(2));
+      end
     end
   end
 
@@ -168,13 +180,19 @@ module mkv_dma_obi
   // ------------------------------------------------------------------------
   // Address phase: req/addr/we/be/wdata held from req until gnt
   // ------------------------------------------------------------------------
+  logic req_valid_en;
+  assign req_valid_en = gen_issue | tag_push;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q.req <= 1'b0;
-    end else if (gen_issue || tag_push) begin
+    end else if (req_valid_en) begin
       req_q.req <= gen_issue;
     end
   end
+
+  logic req_en;
+  assign req_en = gen_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,7 +201,7 @@ module mkv_dma_obi
       req_q.be    <= '0;
       req_q.wdata <= '0;
       req_tag_q   <= '0;
-    end else if (gen_issue) begin
+    end else if (req_en) begin
       req_q.addr  <= {gen_word_q, 2'b00};
       req_q.we    <= ~gen_in_q;
       req_q.be    <= gen_in_q ? '1 : wbe_i;
@@ -212,20 +230,26 @@ module mkv_dma_obi
   // ------------------------------------------------------------------------
   // Response stage: every response is taken; the tag says whose it is
   // ------------------------------------------------------------------------
+  logic rsp_valid_en;
+  assign rsp_valid_en = tag_pop | rsp_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-    end else if (tag_pop || rsp_valid_q) begin
+    end else if (rsp_valid_en) begin
       rsp_valid_q <= tag_pop;
     end
   end
+
+  logic rsp_en;
+  assign rsp_en = tag_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_rdata_q <= '0;
       rsp_err_q   <= 1'b0;
       rsp_tag_q   <= '0;
-    end else if (tag_pop) begin
+    end else if (rsp_en) begin
       rsp_rdata_q <= obi_rsp_i.rdata;
       rsp_err_q   <= obi_rsp_i.err;
       rsp_tag_q   <= tag_head;
@@ -243,11 +267,12 @@ module mkv_dma_obi
     logic dec;
     assign inc = gen_issue & (gen_slot == slot_t'(s));
     assign dec = rsp_valid_q & (rsp_tag_q.slot == slot_t'(s));
+    assign outst_en[s] = inc ^ dec;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         outst_q[s] <= '0;
-      end else if (inc != dec) begin
+      end else if (outst_en[s]) begin
         outst_q[s] <= inc ? outst_q[s] + 1'b1 : outst_q[s] - 1'b1;
       end
     end

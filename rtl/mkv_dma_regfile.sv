@@ -85,6 +85,30 @@ module mkv_dma_regfile
   logic [ObiDataW-1:0]               rdata_d;
   logic [ObiDataW-1:0]               rdata_q;
 
+  // Flop enables, one per flop group (per ring, per byte lane where split)
+  logic                              ep0_abort_en;
+  logic                              drain_en;
+  logic                              stop_en;
+  logic                              rdata_en;
+  logic [NumRings-1:0][  ObiBeW-1:0] addr_en;
+  logic [NumRings-1:0][LenBytes-1:0] len_en;
+  logic [NumRings-1:0]               ctrl_en;
+  logic [NumRings-1:0]               arm_hold_en;
+  logic [NumRings-1:0]               kill_pulse_en;
+  logic [NumRings-1:0]               arm_en;
+  logic [NumRings-1:0]               busy_en;
+  logic [NumRings-1:0]               hold_en;
+  logic [NumRings-1:0]               done_cnt_en;
+  logic [NumRings-1:0]               st_done_en;
+  logic [NumRings-1:0]               st_err_en;
+  logic [NumRings-1:0]               st_out_en;
+  logic [NumRings-1:0]               st_aborted_en;
+  logic [NumRings-1:0]               st_arm_err_en;
+  logic [NumRings-1:0]               pulse_en;
+  logic [     NumIn:0]               in_cont_en;
+  logic [     NumIn:0]               flush_pend_en;
+  logic [     NumIn:0]               flush_en;
+
   assign bus_reset_ev = evt_i.valid & (evt_i.word.kind == EvtBusReset);
   assign suspend_ev   = evt_i.valid & (evt_i.word.kind == EvtSuspend);
   assign resume_ev    = evt_i.valid & (evt_i.word.kind == EvtResume);
@@ -92,10 +116,12 @@ module mkv_dma_regfile
   // ------------------------------------------------------------------------
   // Global state: EP0 abort edges, bus-reset drain, suspend stop (DR-7)
   // ------------------------------------------------------------------------
+  assign ep0_abort_en = ep0_abort_i ^ ep0_abort_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ep0_abort_q <= 1'b0;
-    end else if (ep0_abort_i != ep0_abort_q) begin
+    end else if (ep0_abort_en) begin
       ep0_abort_q <= ep0_abort_i;
     end
   end
@@ -107,11 +133,13 @@ module mkv_dma_regfile
   assign ep0_block = ep0_abort_i | ep0_abort_q;
 
   assign drain_end = drain_q & jobs_idle_i & ~bus_reset_ev;
+  assign drain_en  = bus_reset_ev | drain_end;
+  assign stop_en   = suspend_ev | resume_ev | bus_reset_ev;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_q <= 1'b0;
-    end else if (bus_reset_ev || drain_end) begin
+    end else if (drain_en) begin
       drain_q <= bus_reset_ev;
     end
   end
@@ -119,7 +147,7 @@ module mkv_dma_regfile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stop_q <= 1'b0;
-    end else if (suspend_ev || resume_ev || bus_reset_ev) begin
+    end else if (stop_en) begin
       stop_q <= suspend_ev;
     end
   end
@@ -185,10 +213,12 @@ module mkv_dma_regfile
 
     // ---------------- software registers ----------------
     for (genvar b = 0; b < ObiBeW; b++) begin : g_addr_byte
+      assign addr_en[r][b] = wr & (reg_i.reg_sel == DmaRegAddr) & reg_i.be[b];
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           addr_q[8*b+:8] <= '0;
-        end else if (wr && reg_i.reg_sel == DmaRegAddr && reg_i.be[b]) begin
+        end else if (addr_en[r][b]) begin
           addr_q[8*b+:8] <= reg_i.wdata[8*b+:8];
         end
       end
@@ -197,25 +227,28 @@ module mkv_dma_regfile
     for (genvar b = 0; b < LenBytes; b++) begin : g_len_byte
       localparam int unsigned Lsb = 8 * b;
       localparam int unsigned Bits = (XferLenW - Lsb < 8) ? XferLenW - Lsb : 8;
+      assign len_en[r][b] = wr & (reg_i.reg_sel == DmaRegLen) & reg_i.be[b];
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           len_q[Lsb+:Bits] <= '0;
-        end else if (wr && reg_i.reg_sel == DmaRegLen && reg_i.be[b]) begin
+        end else if (len_en[r][b]) begin
           len_q[Lsb+:Bits] <= reg_i.wdata[Lsb+:Bits];
         end
       end
     end
 
-    assign wr_ctrl  = wr & (reg_i.reg_sel == DmaRegCtrl) & reg_i.be[0];
+    assign wr_ctrl = wr & (reg_i.reg_sel == DmaRegCtrl) & reg_i.be[0];
     assign abort_wr = wr_ctrl & reg_i.wdata[CtrlAbort];
     // ABORT wins over ARM written in the same access.
-    assign arm_wr   = wr_ctrl & reg_i.wdata[CtrlArm] & ~reg_i.wdata[CtrlAbort];
+    assign arm_wr = wr_ctrl & reg_i.wdata[CtrlArm] & ~reg_i.wdata[CtrlAbort];
+    assign ctrl_en[r] = wr_ctrl;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         zlp_q <= 1'b0;
         irq_q <= 1'b0;
-      end else if (wr_ctrl) begin
+      end else if (ctrl_en[r]) begin
         zlp_q <= reg_i.wdata[CtrlZlp];
         irq_q <= reg_i.wdata[CtrlIrq];
       end
@@ -239,11 +272,13 @@ module mkv_dma_regfile
     assign arm_ok         = arm_try & ~ring_ep0_block & cfg_i[r].enable & ~abort_ev &
                             (arm_held_apply | ~busy_view[r]);
     assign arm_refuse = arm_try & ~arm_ok;
+    assign arm_hold_en[r] = (arm_wr & arm_drain) | arm_held_apply | hold_kill;
+    assign kill_pulse_en[r] = abort_wr | kill_pulse_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         arm_hold_q <= 1'b0;
-      end else if ((arm_wr && arm_drain) || arm_held_apply || hold_kill) begin
+      end else if (arm_hold_en[r]) begin
         arm_hold_q <= arm_wr & arm_drain & ~hold_kill;
       end
     end
@@ -251,7 +286,7 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         kill_pulse_q <= 1'b0;
-      end else if (abort_wr || kill_pulse_q) begin
+      end else if (kill_pulse_en[r]) begin
         kill_pulse_q <= abort_wr;
       end
     end
@@ -278,20 +313,23 @@ module mkv_dma_regfile
       logic       len_zero;
 
       assign len_zero = (len_q == '0);
+      assign in_cont_en[r] = arm_ok | wb_ok;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           more_q     <= 1'b0;
           zlp_owed_q <= 1'b0;
           grp_left_q <= '0;
-        end else if (arm_ok) begin
-          more_q     <= ~len_zero;
-          zlp_owed_q <= len_zero;  // a zero-length transfer sends one ZLP
-          grp_left_q <= '0;
-        end else if (wb_ok) begin
-          more_q     <= wb.more;
-          zlp_owed_q <= wb.zlp_owed;
-          grp_left_q <= wb.grp_left;
+        end else if (in_cont_en[r]) begin
+          if (arm_ok) begin
+            more_q     <= ~len_zero;
+            zlp_owed_q <= len_zero;  // a zero-length transfer sends one ZLP
+            grp_left_q <= '0;
+          end else begin
+            more_q     <= wb.more;
+            zlp_owed_q <= wb.zlp_owed;
+            grp_left_q <= wb.grp_left;
+          end
         end
       end
 
@@ -308,11 +346,13 @@ module mkv_dma_regfile
 
       assign flush_set = abort_wr | bus_reset_ev | (IsEp0 & ep0_fall);
       assign flush_issue = flush_pend_q & ~busy_q & (hold_q == '0) & ~drain_q;
+      assign flush_pend_en[r] = flush_set | flush_issue;
+      assign flush_en[r] = flush_issue | flush_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           flush_pend_q <= 1'b0;
-        end else if (flush_set || flush_issue) begin
+        end else if (flush_pend_en[r]) begin
           flush_pend_q <= flush_set;
         end
       end
@@ -320,7 +360,7 @@ module mkv_dma_regfile
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           flush_q <= 1'b0;
-        end else if (flush_issue || flush_q) begin
+        end else if (flush_en[r]) begin
           flush_q <= flush_issue;
         end
       end
@@ -344,10 +384,21 @@ module mkv_dma_regfile
       assign out_err_o[RingIdx]  = err_pulse_q;
     end
 
+    assign arm_en[r]        = abort_ev | arm_ok | done_ev | err_ev;
+    assign busy_en[r]       = grant_i[r] | busy_clr;
+    assign hold_en[r]       = busy_clr | flush_issue | (hold_q != '0);
+    assign done_cnt_en[r]   = arm_ok | wb_ok;
+    assign st_done_en[r]    = arm_ok | done_ev;
+    assign st_err_en[r]     = arm_ok | err_ev;
+    assign st_out_en[r]     = arm_ok | (!IsIn & done_ev);
+    assign st_aborted_en[r] = arm_ok | (abort_ev & arm_q);
+    assign st_arm_err_en[r] = arm_ok | arm_refuse;
+    assign pulse_en[r]      = done_ev | err_ev | done_pulse_q | err_pulse_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         arm_q <= 1'b0;
-      end else if (abort_ev || arm_ok || done_ev || err_ev) begin
+      end else if (arm_en[r]) begin
         arm_q <= arm_ok & ~abort_ev;
       end
     end
@@ -355,7 +406,7 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         busy_q <= 1'b0;
-      end else if (grant_i[r] || busy_clr) begin
+      end else if (busy_en[r]) begin
         busy_q <= grant_i[r];
       end
     end
@@ -365,10 +416,8 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_q <= '0;
-      end else if (busy_clr || flush_issue) begin
-        hold_q <= HoldW'(HoldCycles);
-      end else if (hold_q != '0) begin
-        hold_q <= hold_q - 1'b1;
+      end else if (hold_en[r]) begin
+        hold_q <= (busy_clr | flush_issue) ? HoldW'(HoldCycles) : hold_q - 1'b1;
       end
     end
 
@@ -376,7 +425,7 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         done_cnt_q <= '0;
-      end else if (arm_ok || wb_ok) begin
+      end else if (done_cnt_en[r]) begin
         done_cnt_q <= arm_ok ? '0 : wb.new_done;
       end
     end
@@ -384,7 +433,7 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         st_done_q <= 1'b0;
-      end else if (arm_ok || done_ev) begin
+      end else if (st_done_en[r]) begin
         st_done_q <= ~arm_ok;
       end
     end
@@ -392,7 +441,7 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         st_err_q <= 1'b0;
-      end else if (arm_ok || err_ev) begin
+      end else if (st_err_en[r]) begin
         st_err_q <= ~arm_ok;
       end
     end
@@ -401,7 +450,7 @@ module mkv_dma_regfile
       if (!rst_ni) begin
         st_overrun_q <= 1'b0;
         st_short_q   <= 1'b0;
-      end else if (arm_ok || (!IsIn && done_ev)) begin
+      end else if (st_out_en[r]) begin
         st_overrun_q <= ~arm_ok & wb.out_overrun;
         st_short_q   <= ~arm_ok & wb.out_short;
       end
@@ -410,7 +459,7 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         st_aborted_q <= 1'b0;
-      end else if (arm_ok || (abort_ev && arm_q)) begin
+      end else if (st_aborted_en[r]) begin
         st_aborted_q <= ~arm_ok;
       end
     end
@@ -418,7 +467,7 @@ module mkv_dma_regfile
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         st_arm_err_q <= 1'b0;
-      end else if (arm_ok || arm_refuse) begin
+      end else if (st_arm_err_en[r]) begin
         st_arm_err_q <= ~arm_ok;
       end
     end
@@ -427,7 +476,7 @@ module mkv_dma_regfile
       if (!rst_ni) begin
         done_pulse_q <= 1'b0;
         err_pulse_q  <= 1'b0;
-      end else if (done_ev || err_ev || done_pulse_q || err_pulse_q) begin
+      end else if (pulse_en[r]) begin
         done_pulse_q <= done_ev & irq_q;
         err_pulse_q  <= err_ev;
       end
@@ -493,10 +542,12 @@ module mkv_dma_regfile
     end
   end
 
+  assign rdata_en = reg_i.req & ~reg_i.we;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q <= '0;
-    end else if (reg_i.req && !reg_i.we) begin
+    end else if (rdata_en) begin
       rdata_q <= rdata_d;
     end
   end

@@ -60,18 +60,24 @@ module mkv_dma_sched
   assign pick_aper  = ~pick_per & (req_aper != '0);
   assign grant      = pick_per ? grant_per : grant_aper;
 
+  logic mask_per_en;
+  assign mask_per_en = pick_per;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_per_q <= '0;
-    end else if (pick_per) begin
+    end else if (mask_per_en) begin
       mask_per_q <= above(grant_per);
     end
   end
 
+  logic mask_aper_en;
+  assign mask_aper_en = pick_aper;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_aper_q <= '0;
-    end else if (pick_aper) begin
+    end else if (mask_aper_en) begin
       mask_aper_q <= above(grant_aper);
     end
   end

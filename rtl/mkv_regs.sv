@@ -175,12 +175,15 @@ module mkv_regs
   assign dev_addr_wr_s1  = acc_byte0_wr_s1 && (acc_off_s1 == DevAddrOff);
   assign rwake_req_wr_s1 = acc_byte0_wr_s1 && (acc_off_s1 == RwakeReqOff);
 
+  logic ctrl_en;
+  assign ctrl_en = ctrl_wr_s1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_run_q      <= 1'b0;
       ctrl_hs_en_q    <= 1'b1;
       ctrl_rwake_en_q <= 1'b0;
-    end else if (ctrl_wr_s1) begin
+    end else if (ctrl_en) begin
       ctrl_run_q      <= acc_wdata_s1[CtrlRunBit];
       ctrl_hs_en_q    <= acc_wdata_s1[CtrlHsEnBit];
       ctrl_rwake_en_q <= acc_wdata_s1[CtrlRwakeEnBit];
@@ -188,71 +191,95 @@ module mkv_regs
   end
 
   // One set pulse after reset carries the reset values of CTRL to the utmi side.
+  logic init_done_en;
+  assign init_done_en = ~init_done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-    end else if (!init_done_q) begin
+    end else if (init_done_en) begin
       init_done_q <= 1'b1;
     end
   end
 
   assign ctrl_set_d = ctrl_wr_s1 | ~init_done_q;
 
+  logic ctrl_set_en;
+  assign ctrl_set_en = ctrl_set_d | ctrl_set_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_set_q <= 1'b0;
-    end else if (ctrl_set_d | ctrl_set_q) begin
+    end else if (ctrl_set_en) begin
       ctrl_set_q <= ctrl_set_d;
     end
   end
 
   // prot clears its address on bus reset; the register follows, no cmd needed.
+  logic dev_addr_en;
+  assign dev_addr_en = dev_addr_wr_s1 | evt_bus_reset;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dev_addr_q <= '0;
-    end else if (dev_addr_wr_s1 | evt_bus_reset) begin
+    end else if (dev_addr_en) begin
       dev_addr_q <= evt_bus_reset ? '0 : acc_wdata_s1[DevAddrW-1:0];
     end
   end
 
+  logic dev_addr_set_en;
+  assign dev_addr_set_en = dev_addr_wr_s1 | dev_addr_set_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dev_addr_set_q <= 1'b0;
-    end else if (dev_addr_wr_s1 | dev_addr_set_q) begin
+    end else if (dev_addr_set_en) begin
       dev_addr_set_q <= dev_addr_wr_s1;
     end
   end
 
+  logic status_hs_en;
+  assign status_hs_en = evt_speed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_hs_q <= 1'b0;
-    end else if (evt_speed) begin
+    end else if (status_hs_en) begin
       status_hs_q <= evt_word.hs;
     end
   end
 
   // A bus reset also ends suspend (USB 2.0 section 7.1.7.7).
+  logic status_suspended_en;
+  assign status_suspended_en = evt_suspend | evt_resume | evt_bus_reset;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_suspended_q <= 1'b0;
-    end else if (evt_suspend | evt_resume | evt_bus_reset) begin
+    end else if (status_suspended_en) begin
       status_suspended_q <= evt_suspend;
     end
   end
 
+  logic status_epoch_en;
+  assign status_epoch_en = evt_bus_reset;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_epoch_q <= '0;
-    end else if (evt_bus_reset) begin
+    end else if (status_epoch_en) begin
       status_epoch_q <= evt_word.epoch;
     end
   end
+
+  logic frame_en;
+  assign frame_en = evt_sof;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_q  <= '0;
       uframe_q <= '0;
-    end else if (evt_sof) begin
+    end else if (frame_en) begin
       frame_q  <= evt_word.frame;
       uframe_q <= evt_word.uframe;
     end
@@ -262,10 +289,13 @@ module mkv_regs
   // resume; that end wins over a write in the same cycle.
   assign rwake_req_end = lpm_regs_wake_set_i.rwake_done | lpm_regs_wake_set_i.resumed_by_host;
 
+  logic rwake_req_en;
+  assign rwake_req_en = rwake_req_wr_s1 | rwake_req_end;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rwake_req_q <= 1'b0;
-    end else if (rwake_req_wr_s1 | rwake_req_end) begin
+    end else if (rwake_req_en) begin
       rwake_req_q <= acc_wdata_s1[0] & ~rwake_req_end;
     end
   end
@@ -274,10 +304,13 @@ module mkv_regs
   assign wake_status_wr_s1 = acc_byte0_wr_s1 && (acc_off_s1 == WakeStatusOff) &&
                              acc_wdata_s1[WakeHostResumeBit];
 
+  logic wake_ack_en;
+  assign wake_ack_en = wake_status_wr_s1 | wake_ack_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_ack_q <= 1'b0;
-    end else if (wake_status_wr_s1 | wake_ack_q) begin
+    end else if (wake_ack_en) begin
       wake_ack_q <= wake_status_wr_s1;
     end
   end
@@ -330,70 +363,94 @@ module mkv_regs
   assign unlock_fire = ack_wait_q && ep0_in_flushed_q && !setup_valid;
   assign flush_done_unused = ^pbuf_regs_in_flush_done_i[NumIn:1];
 
+  logic setup_en;
+  assign setup_en = setup_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_data_q <= '0;
       setup_tag_q  <= '0;
-    end else if (setup_valid) begin
+    end else if (setup_en) begin
       setup_data_q <= pbuf_regs_setup_i.data;
       setup_tag_q  <= pbuf_regs_setup_i.tag;
     end
   end
 
+  logic setup_pending_en;
+  assign setup_pending_en = setup_valid | setup_ack_s1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_pending_q <= 1'b0;
-    end else if (setup_valid | setup_ack_s1) begin
+    end else if (setup_pending_en) begin
       setup_pending_q <= setup_valid;
     end
   end
 
+  logic ack_wait_en;
+  assign ack_wait_en = setup_valid | setup_ack_s1 | unlock_fire;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_wait_q <= 1'b0;
-    end else if (setup_valid | setup_ack_s1 | unlock_fire) begin
+    end else if (ack_wait_en) begin
       ack_wait_q <= setup_ack_s1;
     end
   end
 
   // A flush done in the SETUP's own cycle is taken as an older one.
+  logic ep0_in_flushed_en;
+  assign ep0_in_flushed_en = setup_valid | pbuf_regs_in_flush_done_i[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ep0_in_flushed_q <= 1'b0;
-    end else if (setup_valid | pbuf_regs_in_flush_done_i[0]) begin
+    end else if (ep0_in_flushed_en) begin
       ep0_in_flushed_q <= !setup_valid;
     end
   end
 
+  logic arm_err_en;
+  assign arm_err_en = ep0_arm_drop_s1 | arm_err_clr_s1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arm_err_q <= 1'b0;
-    end else if (ep0_arm_drop_s1 | arm_err_clr_s1) begin
+    end else if (arm_err_en) begin
       arm_err_q <= ep0_arm_drop_s1;
     end
   end
 
   // A refused acknowledge that also writes the clear bit stays visible.
+  logic ack_err_en;
+  assign ack_err_en = ack_err_set_s1 | ack_err_clr_s1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_err_q <= 1'b0;
-    end else if (ack_err_set_s1 | ack_err_clr_s1) begin
+    end else if (ack_err_en) begin
       ack_err_q <= ack_err_set_s1;
     end
   end
 
+  logic unlock_tag_en;
+  assign unlock_tag_en = unlock_fire;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unlock_tag_q <= '0;
-    end else if (unlock_fire) begin
+    end else if (unlock_tag_en) begin
       unlock_tag_q <= setup_tag_q;
     end
   end
 
+  logic unlock_set_en;
+  assign unlock_set_en = unlock_fire | unlock_set_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unlock_set_q <= 1'b0;
-    end else if (unlock_fire | unlock_set_q) begin
+    end else if (unlock_set_en) begin
       unlock_set_q <= unlock_fire;
     end
   end

@@ -180,54 +180,72 @@ module mkv_regs_irq
   // ------------------------------------------------------------------------
   // Enables, RW
   // ------------------------------------------------------------------------
+  logic int_enable_en;
+  assign int_enable_en = wr_at(IntEnableOff);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       int_enable_q <= '0;
-    end else if (wr_at(IntEnableOff)) begin
+    end else if (int_enable_en) begin
       int_enable_q <=
           int_bits_t'(be_merge(reg_data_t'(int_enable_q), acc_irq_wdata_s1_i, acc_irq_be_s1_i));
     end
   end
 
+  logic in_done_mask_en;
+  assign in_done_mask_en = wr_at(InDoneEnOff);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_done_en_q <= '0;
-    end else if (wr_at(InDoneEnOff)) begin
+    end else if (in_done_mask_en) begin
       in_done_en_q <=
           InW'(be_merge(reg_data_t'(in_done_en_q), acc_irq_wdata_s1_i, acc_irq_be_s1_i));
     end
   end
 
+  logic out_done_mask_en;
+  assign out_done_mask_en = wr_at(OutDoneEnOff);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_done_en_q <= '0;
-    end else if (wr_at(OutDoneEnOff)) begin
+    end else if (out_done_mask_en) begin
       out_done_en_q <=
           OutW'(be_merge(reg_data_t'(out_done_en_q), acc_irq_wdata_s1_i, acc_irq_be_s1_i));
     end
   end
 
+  logic in_err_mask_en;
+  assign in_err_mask_en = wr_at(InErrEnOff);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_err_en_q <= '0;
-    end else if (wr_at(InErrEnOff)) begin
+    end else if (in_err_mask_en) begin
       in_err_en_q <= InW'(be_merge(reg_data_t'(in_err_en_q), acc_irq_wdata_s1_i, acc_irq_be_s1_i));
     end
   end
 
+  logic out_err_mask_en;
+  assign out_err_mask_en = wr_at(OutErrEnOff);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_err_en_q <= '0;
-    end else if (wr_at(OutErrEnOff)) begin
+    end else if (out_err_mask_en) begin
       out_err_en_q <=
           OutW'(be_merge(reg_data_t'(out_err_en_q), acc_irq_wdata_s1_i, acc_irq_be_s1_i));
     end
   end
 
+  logic underrun_mask_en;
+  assign underrun_mask_en = wr_at(UnderrunEnOff);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       underrun_en_q <= '0;
-    end else if (wr_at(UnderrunEnOff)) begin
+    end else if (underrun_mask_en) begin
       underrun_en_q <=
           InW'(be_merge(reg_data_t'(underrun_en_q), acc_irq_wdata_s1_i, acc_irq_be_s1_i));
     end
@@ -270,10 +288,13 @@ module mkv_regs_irq
                    out_err & out_err_en_q,
                    underrun & underrun_en_q};
 
+  logic irq_en;
+  assign irq_en = irq_d ^ irq_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_q <= 1'b0;
-    end else if (irq_d ^ irq_q) begin
+    end else if (irq_en) begin
       irq_q <= irq_d;
     end
   end

@@ -48,29 +48,41 @@ module mkv_regs_obi
   // last sys_clk edge before a stop cannot raise a gnt that nobody answers.
   assign acc_take = reg_obi_req_i.req & gnt_q;
 
+  logic gnt_en;
+  assign gnt_en = reg_obi_req_i.req | gnt_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gnt_q <= 1'b0;
-    end else if (reg_obi_req_i.req | gnt_q) begin
+    end else if (gnt_en) begin
       gnt_q <= reg_obi_req_i.req & ~gnt_q & ~busy_q & ~lpm_regs_stop_i;
     end
   end
 
+  logic busy_en;
+  assign busy_en = acc_take | rsp_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-    end else if (acc_take | rsp_valid_q) begin
+    end else if (busy_en) begin
       busy_q <= acc_take;
     end
   end
 
+  logic acc_valid_en;
+  assign acc_valid_en = acc_take | acc_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_valid_q <= 1'b0;
-    end else if (acc_take | acc_valid_q) begin
+    end else if (acc_valid_en) begin
       acc_valid_q <= acc_take;
     end
   end
+
+  logic acc_en;
+  assign acc_en = acc_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,7 +90,7 @@ module mkv_regs_obi
       acc_we_q    <= 1'b0;
       acc_be_q    <= '0;
       acc_wdata_q <= '0;
-    end else if (acc_take) begin
+    end else if (acc_en) begin
       acc_off_q   <= {reg_obi_req_i.addr[RegAddrW-1:2], 2'b00};
       acc_we_q    <= reg_obi_req_i.we;
       acc_be_q    <= reg_obi_req_i.be;
@@ -91,10 +103,13 @@ module mkv_regs_obi
   assign addr_unused = ^{reg_obi_req_i.addr[ObiAddrW-1:RegAddrW], reg_obi_req_i.addr[1:0]};
 
   // dma answers the cycle after its req, which is the decode stage.
+  logic fwd_wait_en;
+  assign fwd_wait_en = acc_valid_q | fwd_wait_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_wait_q <= 1'b0;
-    end else if (acc_valid_q | fwd_wait_q) begin
+    end else if (fwd_wait_en) begin
       fwd_wait_q <= acc_valid_q & acc_obi_fwd_s1_i;
     end
   end
@@ -109,10 +124,13 @@ module mkv_regs_obi
     end
   end
 
+  logic rsp_valid_en;
+  assign rsp_valid_en = rsp_valid_d | rsp_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-    end else if (rsp_valid_d | rsp_valid_q) begin
+    end else if (rsp_valid_en) begin
       rsp_valid_q <= rsp_valid_d;
     end
   end

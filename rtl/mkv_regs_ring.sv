@@ -55,6 +55,9 @@ module mkv_regs_ring
   logic      [ NumRings-1:0] stall_set_q;
   logic      [ NumRings-1:0] toggle_clr_d;
   logic      [ NumRings-1:0] toggle_clr_q;
+  logic      [ NumRings-1:0] cfg_set_en;
+  logic      [ NumRings-1:0] stall_set_en;
+  logic      [ NumRings-1:0] toggle_clr_en;
 
   logic                      cfg_wr_s1;
   logic                      ctrl_wr_s1;
@@ -111,13 +114,19 @@ module mkv_regs_ring
 
   assign ring_acc_rdata_s1_o = acc_ring_ctrl_s1_i ? reg_data_t'(stall_old_s1) : cfg_old_reg_s1;
 
+  logic chk_valid_en;
+  assign chk_valid_en = cfg_wr_s1 | chk_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chk_valid_q <= 1'b0;
-    end else if (cfg_wr_s1 | chk_valid_q) begin
+    end else if (chk_valid_en) begin
       chk_valid_q <= cfg_wr_s1;
     end
   end
+
+  logic chk_en;
+  assign chk_en = cfg_wr_s1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +134,7 @@ module mkv_regs_ring
       chk_cfg_q       <= '0;
       chk_buf_words_q <= '0;
       chk_room_q      <= '0;
-    end else if (cfg_wr_s1) begin
+    end else if (chk_en) begin
       chk_ring_q      <= acc_ring_idx_s1_i;
       chk_cfg_q       <= cfg_from_reg(cfg_new_s1);
       chk_buf_words_q <= buf_words_s1;
@@ -212,26 +221,32 @@ module mkv_regs_ring
 
     // Set pulses rise with the new value; pbuf reads the value when it sends
     // the slot. A refused CFG write also pulses, so prot learns the disable.
+    assign cfg_set_en[r] = cfg_set_d[r] | cfg_set_q[r];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cfg_set_q[r] <= 1'b0;
-      end else if (cfg_set_d[r] | cfg_set_q[r]) begin
+      end else if (cfg_set_en[r]) begin
         cfg_set_q[r] <= cfg_set_d[r];
       end
     end
 
+    assign stall_set_en[r] = stall_set_d[r] | stall_set_q[r];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stall_set_q[r] <= 1'b0;
-      end else if (stall_set_d[r] | stall_set_q[r]) begin
+      end else if (stall_set_en[r]) begin
         stall_set_q[r] <= stall_set_d[r];
       end
     end
 
+    assign toggle_clr_en[r] = toggle_clr_d[r] | toggle_clr_q[r];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         toggle_clr_q[r] <= 1'b0;
-      end else if (toggle_clr_d[r] | toggle_clr_q[r]) begin
+      end else if (toggle_clr_en[r]) begin
         toggle_clr_q[r] <= toggle_clr_d[r];
       end
     end
