@@ -1724,9 +1724,9 @@ package mkv_tests_pkg;
     endtask
   endclass
 
-  // High-speed idle with SOFs only: sys_clk cycles with the dma core clock gate enable low
-  // and the regs quiet (OBI front end idle: no req, no response pending; no regs status or
-  // event input: evt, ring done/err, setup, flush done, wake set).
+  // High-speed idle with SOFs only: sys_clk cycles with every flop enable of the dma and regs
+  // units low (mkv_enable_checker); a dma core flop counts as low while its clock gate is off.
+  // 4 ms (32 microframes): the requirement names no duration.
   class test_sof_idle_enables extends mkv_pwr_test;
     function new(mkv_env env);
       super.new(env, "sof_idle_enables");
@@ -1736,22 +1736,47 @@ package mkv_tests_pkg;
       real pct;
       string line;
       int unsigned sofs;
+      int unsigned idle_us;
+      longint unsigned cycles;
+      longint unsigned low_cycles;
       env.bring_up();
       bulk_pair(1, 1, 512);
       traffic_after(0);
       env.fw.isr_on = 1'b0;  // SOF irq is not enabled; no firmware polling in the window
       env.wait_us(200);
+      idle_us = plusarg_int("idle_us", 4000);
       sofs = env.host.sof_count;
+      cycles = pvif.idle_cycles;
+      low_cycles = pvif.idle_low_cycles;
       pvif.idle_window = 1'b1;
-      #(1us * plusarg_int("idle_us", 20000));
+      #(1us * idle_us);
       pvif.idle_window = 1'b0;
+      #1ns;
+      cycles = pvif.idle_cycles - cycles;
+      low_cycles = pvif.idle_low_cycles - low_cycles;
       sofs = env.host.sof_count - sofs;
-      if (sofs < 150) tb_fail($sformatf("only %0d SOFs in the idle window", sofs));
-      pct = 100.0 * real'(pvif.idle_low_cycles) / real'(pvif.idle_cycles);
-      env.note($sformatf("%0d of %0d sys cycles quiet over %0d SOFs", pvif.idle_low_cycles,
-                         pvif.idle_cycles, sofs));
-      line = $sformatf({"MEASURE sof_idle_enable_low_pct %0.2f %% (requirement: >= 90; sys cycles",
-                        " with dma gate enable low and regs OBI idle, no regs event input)"}, pct);
+      // One SOF per 125 us microframe (USB 2.0 section 8.4.3.1), one off at either end.
+      if (sofs + 1 < idle_us / 125)
+        tb_fail($sformatf("only %0d SOFs in %0d us of idle", sofs, idle_us));
+      if (cycles < 100 * longint'(idle_us))
+        tb_fail($sformatf("only %0d sys cycles in %0d us", cycles, idle_us));
+      pct = 100.0 * real'(low_cycles) / real'(cycles);
+      env.note($sformatf(
+               "%0d of %0d sys cycles with every enable low over %0d SOFs", low_cycles, cycles, sofs
+               ));
+      line = $sformatf(
+          {
+            "MEASURE sof_idle_enable_low_pct %0.2f %% (requirement: >= 90; sys cycles",
+            " with every dma and regs flop enable low, a dma core flop's enable low",
+            " while its clock gate is off; %0d us HS idle, %0d SOFs, %0d of %0d",
+            " cycles)"
+          },
+          pct,
+          idle_us,
+          sofs,
+          low_cycles,
+          cycles
+      );
       if (pct < 90.0) fail_measure(line, $sformatf("enables low %0.2f %% of SOF idle", pct));
       measures.push_back(line);
       env.fw.isr_on = 1'b1;

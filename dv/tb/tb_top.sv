@@ -149,27 +149,48 @@ module tb_top;
   initial irq_if.clk_window = 1'b0;
   assign irq_if.rwake_req = u_dut.u_usbdev.regs_lpm_rwake_req;
 
-  // SOF idle: dma gate enable low, regs OBI front end idle (no req, no response pending)
-  // and no regs status/event input (evt, done, err, setup, flush done, wake set).
-  logic regs_quiet;
-  assign regs_quiet = !u_dut.u_usbdev.reg_req_i && !u_dut.u_usbdev.regs_lpm_busy &&
-      !u_dut.u_usbdev.pbuf_sys_evt.valid && u_dut.u_usbdev.dma_regs_in_done == '0 &&
-      u_dut.u_usbdev.dma_regs_out_done == '0 && u_dut.u_usbdev.dma_regs_in_err == '0 &&
-      u_dut.u_usbdev.dma_regs_out_err == '0 && !u_dut.u_usbdev.pbuf_regs_setup.valid &&
-      u_dut.u_usbdev.pbuf_regs_in_flush_done == '0 && u_dut.u_usbdev.lpm_regs_wake_set == '0;
-  initial begin
-    irq_if.idle_window = 1'b0;
-    irq_if.idle_cycles = 0;
-    irq_if.idle_low_cycles = 0;
-  end
-  always @(posedge sys_clk) begin
-    if (irq_if.idle_window) begin
-      irq_if.idle_cycles <= irq_if.idle_cycles + 1;
-      if (!u_dut.u_usbdev.u_dma.gate_en && regs_quiet) begin
-        irq_if.idle_low_cycles <= irq_if.idle_low_cycles + 1;
-      end
-    end
-  end
+  // SOF idle: sys_clk cycles with every flop enable of the dma and regs units low
+  // (mkv_enable_checker per module instance; dma core modules count only with their clock
+  // gate open).
+  mkv_enable_idle_counter #(
+      .NumFree (16),
+      .NumGated(8)
+  ) u_enable_idle_counter (
+      .sys_clk_i(sys_clk),
+      .free_en_i({
+        u_dut.u_usbdev.u_dma.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_obi.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_in_ring.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_out_ring.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_int_status.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_err_status.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_wake_status.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_in_done.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_out_done.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_in_err.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_out_err.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_underrun.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_cfg_err_in.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_regs.u_irq.u_cfg_err_out.u_enable_checker.any_en_o
+      }),
+      .gate_on_i(u_dut.u_usbdev.u_dma.u_clk_gate.en_latch),
+      .gated_en_i({
+        u_dut.u_usbdev.u_dma.u_sched.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_dma.u_ctx.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_dma.u_obi.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_dma.u_obi.u_tag_fifo.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_dma.u_align.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_dma.u_align.u_rx_fifo.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_dma.u_align.u_wdata_fifo.u_enable_checker.any_en_o,
+        u_dut.u_usbdev.u_dma.u_regfile.u_enable_checker.any_en_o
+      }),
+      .window_i(irq_if.idle_window),
+      .cycles_o(irq_if.idle_cycles),
+      .low_cycles_o(irq_if.idle_low_cycles)
+  );
+  initial irq_if.idle_window = 1'b0;
 
   mkv_clk_activity_checker #(
       .NumClocks(11)
