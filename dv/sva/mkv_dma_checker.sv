@@ -26,20 +26,27 @@ module mkv_dma_checker
     input logic                     tag_push,
     input logic                     tag_full,
     input logic      [ TagCntW-1:0] tag_count,
+    input logic                     tag_pop,
+    input logic                     rsp_valid,        // response stage to ctx and aligner
     input logic                     tx_skid_overflow
 );
 
   int unsigned outst_q;
+  logic        stray_rsp;
   logic        unused_rsp;
 
   assign unused_rsp = ^{obi_rsp.rdata, obi_rsp.err};
 
-  // Independent count of granted transactions awaiting their response.
+  // Independent count of granted transactions awaiting their response; a
+  // response with none outstanding (a faulty subordinate) consumes nothing.
+  assign stray_rsp  = obi_rsp.rvalid && outst_q == 0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outst_q <= 0;
     end else begin
-      outst_q <= outst_q + ((obi_req.req && obi_rsp.gnt) ? 1 : 0) - (obi_rsp.rvalid ? 1 : 0);
+      outst_q <= outst_q + ((obi_req.req && obi_rsp.gnt) ? 1 : 0) -
+          ((obi_rsp.rvalid && !stray_rsp) ? 1 : 0);
     end
   end
 
@@ -63,9 +70,23 @@ module mkv_dma_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) outst_q <= MaxOutst)
   else $error("more than %0d OBI transactions outstanding", MaxOutst);
 
-  a_obi_rvalid_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) obi_rsp.rvalid |-> outst_q != 0)
-  else $error("OBI response without an outstanding transaction");
+  // A stray response is dropped: no tag pop, no response to ctx or the
+  // aligner (so no slot count, err flag or RX word), tag count moved only by a push.
+  a_stray_rsp_no_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_rsp |-> !tag_pop)
+  else $error("OBI response without an outstanding transaction popped the tag FIFO");
+
+  a_stray_rsp_no_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_rsp |=> !rsp_valid)
+  else $error("OBI response without an outstanding transaction reached the response stage");
+
+  a_stray_rsp_tag_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_rsp |=> tag_count == $past(
+      tag_count
+  ) + TagCntW'($past(
+      tag_push
+  )))
+  else $error("OBI response without an outstanding transaction changed the tag count");
 
   a_obi_word_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -158,5 +179,7 @@ bind mkv_dma mkv_dma_checker #(
     .tag_push        (tag_push),
     .tag_full        (tag_full),
     .tag_count       (tag_count),
+    .tag_pop         (u_obi.tag_pop),
+    .rsp_valid       (u_obi.rsp_valid_q),
     .tx_skid_overflow(tx_skid_overflow)
 );
