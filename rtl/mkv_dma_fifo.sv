@@ -66,12 +66,14 @@ module mkv_dma_fifo #(
     end
   end
 
-  // Storage is data only: read solely while count_q says it is valid.
+  // Storage is reset too: tag entries carry control (slot, first/last, byte counts).
   logic mem_en;
   assign mem_en = push;
 
-  always_ff @(posedge clk_i) begin
-    if (mem_en) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_q <= '{default: '0};
+    end else if (mem_en) begin
       mem_q[wr_idx_q] <= wdata_i;
     end
   end
