@@ -553,6 +553,28 @@ package pkt_tb_pkg;
   // PHY transmit side: TxReady model and transmit monitor with the expected
   // packets (PID, payload from the buffer model, CRC16 computed here).
   // ------------------------------------------------------------------------
+  // TxReady pacing of the PHY model (UTMI+ transmit timing): sync holds TxReady low for
+  // the SYNC time; first has it high already on the first TxValid cycle; random draws
+  // TxReady on every cycle (any run of low cycles, the first and last byte included);
+  // mix picks one of the three for each packet.
+  typedef enum int {
+    TxReadySync,
+    TxReadyFirst,
+    TxReadyRandom,
+    TxReadyMix
+  } tx_ready_mode_e;
+
+  function automatic tx_ready_mode_e tx_ready_mode_from_arg(string arg);
+    case (arg)
+      "sync": return TxReadySync;
+      "first": return TxReadyFirst;
+      "random": return TxReadyRandom;
+      "mix": return TxReadyMix;
+      default: tb_fail($sformatf("+txready=%s: expected sync, first, random or mix", arg));
+    endcase
+    return TxReadySync;
+  endfunction
+
   class tx_expect;
     byte_q_t         bytes;
     longint unsigned req_cycle;
@@ -572,6 +594,13 @@ package pkt_tb_pkg;
     int                    first_max          = 8;
     int                    fs_gap_min         = 4;
     int                    fs_gap_max         = 40;
+    tx_ready_mode_e        mode               = TxReadySync;
+    tx_ready_mode_e        pkt_mode           = TxReadySync;  // this packet's (mix: drawn)
+    int                    first_ready_pkts;  // packets with TxReady on the first TxValid cycle
+    int                    stalled_pkts;  // packets with TxReady low on some later byte
+    int                    last_byte_stalls;  // low TxReady cycles on a packet's last byte
+    bit                    stalled;
+    bit                    first_ready;
     bit                    k_mode;
     int                    packets;
     longint unsigned       rx_fall_cycle;
@@ -608,10 +637,42 @@ package pkt_tb_pkg;
       busy_due = 1;
     endfunction
 
+    // A run of low TxReady cycles: mostly short bit-stuff stalls, some long ones.
+    function int random_stall();
+      int r = $urandom_range(99, 0);
+      if (r < 40) return 0;
+      if (r < 70) return 1;
+      if (r < 85) return $urandom_range(4, 2);
+      if (r < 95) return $urandom_range(15, 5);
+      return $urandom_range(60, 16);
+    endfunction
+
     function void next_ready_wait(bit first);
-      if (first) ready_wait = $urandom_range(first_max, first_min);
+      if (pkt_mode == TxReadyRandom) ready_wait = fs ? $urandom_range(fs_gap_max, 0) : random_stall();
+      else if (first) ready_wait = $urandom_range(first_max, first_min);
       else if (fs) ready_wait = $urandom_range(fs_gap_max, fs_gap_min) - 1;
       else ready_wait = 0;
+    endfunction
+
+    // Mode of the next packet; drawn while the bus is idle, as TxReady before TxValid
+    // depends on it.
+    function void pick_pkt_mode();
+      pkt_mode = mode;
+      if (mode == TxReadyMix) pkt_mode = tx_ready_mode_e'($urandom_range(2, 0));
+    endfunction
+
+    // TxReady while TxValid is low: a PHY may already hold it high (first) or anything.
+    function logic idle_ready();
+      case (pkt_mode)
+        TxReadyFirst: return 1;
+        TxReadyRandom: return 1'($urandom);
+        default: return 0;
+      endcase
+    endfunction
+
+    function void set_mode(tx_ready_mode_e m);
+      mode = m;
+      if (!in_packet) pick_pkt_mode();
     endfunction
 
     task run();
@@ -650,23 +711,36 @@ package pkt_tb_pkg;
           if (vif.cycle - rx_fall_cycle < gap_min_seen) gap_min_seen = vif.cycle - rx_fall_cycle;
           in_packet = 1;
           got = {};
-          next_ready_wait(1);
+          stalled = 0;
+          first_ready = vif.tx_ready;
+          if (vif.tx_ready) first_ready_pkts++;
+          // With TxReady already high the PID goes on this edge (the wait is drawn below).
+          if (!vif.tx_ready) next_ready_wait(1);
         end
         if (!k_mode && in_packet && vif.tx_valid && vif.tx_ready) got.push_back(vif.data_out);
         if (!k_mode && in_packet && !vif.tx_valid) begin
           in_packet = 0;
           void'(exp_q.pop_front());
           if (got != cur.bytes) begin
+            int first_diff = 0;
+            while (first_diff < got.size() && first_diff < cur.bytes.size() &&
+                   got[first_diff] == cur.bytes[first_diff])
+              first_diff++;
             $display("got      %p", got);
             $display("expected %p", cur.bytes);
             tb_fail($sformatf(
-                    "%s: %0d bytes sent, %0d expected, or bytes differ",
+                    "%s: %0d bytes sent, %0d expected, first difference at byte %0d (TxReady %s, %s pacing)",
                     cur.what,
                     got.size(),
-                    cur.bytes.size()
+                    cur.bytes.size(),
+                    first_diff,
+                    first_ready ? "high on the first TxValid cycle" : "low on the first TxValid cycle",
+                    pkt_mode.name()
                     ));
           end
           packets++;
+          if (stalled) stalled_pkts++;
+          pick_pkt_mode();
           busy_due  = exp_q.size() > 0;
           done_due  = 1;
           end_cycle = vif.cycle;
@@ -688,11 +762,19 @@ package pkt_tb_pkg;
         prev_ready = vif.tx_ready;
         prev_data  = vif.data_out;
         // TxReady for the next cycle.
-        ready_next = 0;
+        ready_next = idle_ready();
         if (!k_mode && in_packet && vif.tx_valid) begin
           if (vif.tx_ready) next_ready_wait(0);
-          if (ready_wait > 0) ready_wait--;
-          else ready_next = fs ? 1 : ($urandom_range(99, 0) < ready_pct);
+          if (ready_wait > 0) begin
+            ready_wait--;
+            ready_next = 0;
+          end else if (pkt_mode == TxReadyRandom || fs) begin
+            ready_next = 1;
+          end else begin
+            ready_next = $urandom_range(99, 0) < ready_pct;
+          end
+          if (!ready_next && got.size() > 0) stalled = 1;
+          if (!ready_next && got.size() + 1 == cur.bytes.size()) last_byte_stalls++;
         end
         vif.tx_ready <= ready_next;
       end

@@ -353,6 +353,47 @@ module tb_pkt;
         tx_phy.gap_min_seen);
   endtask
 
+  // TxReady pacing (UTMI+ transmit timing): every PID and data length class back to back
+  // under the +txready mode, some after a received IN token.
+  task automatic test_tx_pace(bit fs);
+    int lens[$] = '{0, 1, 2, 3, 7, 8, 9, 15, 16, 17, 24, 63, 64, 65, 512, 1023, 1024};
+    repeat (fs ? 6 : 40) lens.push_back($urandom_range(fs ? 70 : 1024, 0));
+    lens.shuffle();
+    foreach (lens[i]) begin
+      random_tx_phy(fs);
+      if (i % 4 == 0) begin
+        rx_pkt tok = token_pkt(PidIn, 0, 0);
+        tok.gap_after = 4;
+        fork
+          send(tok, fs);
+          begin
+            wait (tok.ended);
+            tx_send(data_req(lens[i]), $urandom_range(3, 0));
+          end
+        join
+      end else begin
+        tx_send(data_req(lens[i]), $urandom_range(2, 0));
+      end
+      random_tx_phy(fs);
+      if ($urandom_range(1, 0)) tx_send(handshake_req(), $urandom_range(2, 0));
+    end
+    $display("MEASURE pkt_tx_pace %s %s: %0d packets, %0d with TxReady on the first TxValid cycle, %0d stalled after the PID, %0d low cycles on a last byte",
+             fs ? "fs" : "hs", tx_phy.mode.name(), tx_phy.packets, tx_phy.first_ready_pkts,
+             tx_phy.stalled_pkts, tx_phy.last_byte_stalls);
+    // The PHY model must have made the pacing the mode names.
+    case (tx_phy.mode)
+      TxReadySync:
+      if (tx_phy.first_ready_pkts != 0) tb_fail("sync mode: TxReady high on a first TxValid cycle");
+      TxReadyFirst:
+      if (tx_phy.first_ready_pkts != tx_phy.packets)
+        tb_fail("first mode: TxReady low on a first TxValid cycle");
+      default:
+      if (tx_phy.first_ready_pkts == 0 || tx_phy.first_ready_pkts == tx_phy.packets ||
+          tx_phy.stalled_pkts == 0 || tx_phy.last_byte_stalls == 0)
+        tb_fail("random pacing did not cover first-cycle TxReady, stalls and last-byte stalls");
+    endcase
+  endtask
+
   task automatic test_tx_drive_k();
     repeat (12) begin
       tx_phy.drive_k($urandom_range(200, 5));
@@ -471,6 +512,10 @@ module tb_pkt;
     rx_phy  = new(bus, rx_sb);
     tx_phy  = new(bus);
     tx_prot = new(bus, tx_phy);
+    begin
+      string arg;
+      if ($value$plusargs("txready=%s", arg)) tx_phy.set_mode(tx_ready_mode_from_arg(arg));
+    end
     timer   = new(bus, HsTimeoutCycles, FsTimeoutCycles);
     fork
       rx_sb.run();
@@ -497,6 +542,8 @@ module tb_pkt;
       "tx_data_fs": test_tx_data(1);
       "tx_gap": test_tx_gap();
       "tx_drive_k": test_tx_drive_k();
+      "tx_pace_hs": test_tx_pace(0);
+      "tx_pace_fs": test_tx_pace(1);
       "timer_hs": test_timer(1);
       "timer_fs": test_timer(0);
       "txrx_hs": test_txrx(1);
