@@ -13,4 +13,5 @@ interface mkv_obi_if (
   logic        rvalid;
   logic [31:0] rdata;
   logic        err;
+  logic        stray;  // bench marker: this rvalid is an unasked response (mkv_obi_mem)
 endinterface

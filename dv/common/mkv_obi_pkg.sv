@@ -32,6 +32,15 @@ package mkv_obi_pkg;
     int unsigned gnt_stall_pct = 0;
     int unsigned max_outstanding = 8;
     bit rdata_junk_idle = 1;  // random rdata while rvalid is low
+    // Unasked responses (one left from before a reset of the manager alone): each arm_stray()
+    // drives one rvalid with random rdata and err in a cycle with no response owed, with
+    // stray_pct chance per such cycle; vif.stray marks it for the bench's checkers.
+    int unsigned stray_pct = 20;
+    int unsigned strays_armed;
+    int unsigned strays;
+    int unsigned strays_err;
+    int unsigned strays_at_gnt;  // seen at the same edge as an accepted address phase
+    longint unsigned last_stray_cycle;
 
     int unsigned reads;
     int unsigned writes;
@@ -106,6 +115,10 @@ package mkv_obi_pkg;
 
     function void clear_read_windows();
       read_windows.delete();
+    endfunction
+
+    function void arm_stray();
+      strays_armed++;
     endfunction
 
     // Responses still owed (granted, rvalid not yet driven).
@@ -183,10 +196,12 @@ package mkv_obi_pkg;
           vif.rvalid <= 1'b0;
           vif.err    <= 1'b0;
           vif.rdata  <= '0;
+          vif.stray  <= 1'b0;
           rsp_q.delete();
           continue;
         end
         cycle++;
+        if (vif.stray === 1'b1 && vif.req === 1'b1 && vif.gnt === 1'b1) strays_at_gnt++;
         // Address phase accepted at this edge.
         if (vif.req === 1'b1 && vif.gnt === 1'b1) begin
           mkv_obi_txn_t txn;
@@ -224,11 +239,23 @@ package mkv_obi_pkg;
           vif.rvalid <= 1'b1;
           vif.err    <= txn.err;
           vif.rdata  <= rdata;
+          vif.stray  <= 1'b0;
           on_response(txn);
+        end else if (strays_armed != 0 && rsp_q.size() == 0 && $urandom_range(99) < stray_pct) begin
+          bit err = 1'($urandom);
+          vif.rvalid <= 1'b1;
+          vif.err    <= err;
+          vif.rdata  <= $urandom();
+          vif.stray  <= 1'b1;
+          strays_armed--;
+          strays++;
+          if (err) strays_err++;
+          last_stray_cycle = cycle + 1;
         end else begin
           vif.rvalid <= 1'b0;
           vif.err    <= 1'b0;
           vif.rdata  <= rdata_junk_idle ? $urandom() : 32'h0;
+          vif.stray  <= 1'b0;
         end
         // gnt for the next cycle: independent of req (default grants are legal OBI).
         vif.gnt <= (rsp_q.size() < max_outstanding) && ($urandom_range(99) >= gnt_stall_pct);

@@ -207,7 +207,11 @@ class dma_env;
   function void obi_step(longint unsigned t);
     bit req = obi.req === 1'b1;
     bit gnt = obi.gnt === 1'b1;
-    if (obi.rvalid === 1'b1) begin
+    if (obi.rvalid === 1'b1 && obi.stray === 1'b1) begin
+      // Unasked response injected by the memory: no transaction of ours may be outstanding.
+      if (track_q.size() != 0) fail("stray response injected with a transaction outstanding");
+      log($sformatf("OBI stray response, err %b", obi.err));
+    end else if (obi.rvalid === 1'b1) begin
       obi_track_t track;
       if (track_q.size() == 0) fail("OBI rvalid with nothing outstanding");
       track = track_q.pop_front();

@@ -67,6 +67,7 @@ class dma_tests;
       "iso_hibw_pid": iso_hibw_pid();
       "throughput_in": throughput(1'b1);
       "throughput_out": throughput(1'b0);
+      "stray_rsp": stray_rsp();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.wait_quiet();
@@ -233,6 +234,103 @@ class dma_tests;
         wait fork;
       end
     join
+  endtask
+
+  // Random transfers on every ring, per_ring of them, until all are done.
+  task traffic_round(ring_plan_t plan_in[$], ring_plan_t plan_out[$], int unsigned per_ring);
+    fork  // a scope of its own: wait fork must not wait for the bench processes
+      begin
+        for (int dir = 0; dir < 2; dir++) begin
+          ring_plan_t plan[$] = dir == 1 ? plan_in : plan_out;
+          foreach (plan[i]) begin
+            automatic ring_plan_t p = plan[i];
+            automatic bit dir_in = dir == 1;
+            fork
+              repeat (per_ring) begin
+                int unsigned len = $urandom_range(3 * p.mps, 0);
+                if ($urandom_range(3) == 0) len = p.mps * $urandom_range(2, 0);
+                if (dir_in)
+                  run_in(p.ring, len, $urandom_range(1), $urandom_range(1), $urandom_range(3));
+                else run_out(p.ring, len, $urandom_range(3), $urandom_range(1), $urandom_range(3));
+                if ($urandom_range(2) == 0) env.wait_cycles($urandom_range(300));
+              end
+            join_none
+          end
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // Arms one stray response and waits until the memory has driven it.
+  task stray_now(int unsigned timeout = 20000);
+    int unsigned strays_before = env.mem.strays;
+    int unsigned waited = 0;
+    env.mem.arm_stray();
+    while (env.mem.strays == strays_before && waited < timeout) begin
+      @(posedge env.vif.clk);
+      waited++;
+    end
+    if (env.mem.strays == strays_before) env.fail("stray response never injected");
+  endtask
+
+  // An unasked read response (rvalid with random rdata and err, no transaction outstanding)
+  // is dropped and changes nothing: strays at random points of traffic (each one lands
+  // with the tag FIFO empty: inside a job, between jobs), at idle, then more traffic.
+  // Every transfer must end as the reference says, with its exact memory image.
+  task stray_rsp();
+    ring_plan_t plan_in[$];
+    ring_plan_t plan_out[$];
+    int unsigned per_ring = plusarg("xfers", 3);
+    int unsigned idle_strays = 0;
+    int unsigned busy_strays = 0;
+    bit traffic_on;
+    random_rings(plan_in, plan_out);
+    setup_plans(plan_in, plan_out);
+    obi_knobs(1, 20, 25);
+    env.mem.stray_pct = plusarg("stray_pct", 20);
+    // At idle after reset, before any transfer.
+    repeat (3) begin
+      env.wait_cycles($urandom_range(50));
+      stray_now();
+      idle_strays++;
+    end
+    for (int round = 0; round < 2; round++) begin
+      traffic_on = 1'b1;
+      fork
+        begin
+          traffic_round(plan_in, plan_out, per_ring);
+          traffic_on = 1'b0;
+        end
+        while (traffic_on) begin
+          env.wait_cycles($urandom_range(400, 20));
+          if (traffic_on) begin
+            stray_now();
+            busy_strays++;
+          end
+        end
+      join
+      // Idle between rounds: nothing armed, nothing outstanding.
+      env.wait_quiet();
+      repeat (2) begin
+        env.wait_cycles($urandom_range(100));
+        stray_now();
+        idle_strays++;
+      end
+    end
+    // One right after the last transfer's end, then a final transfer on ring 1 each way.
+    stray_now();
+    idle_strays++;
+    begin
+      ring_plan_t last_in[$] = '{plan_in[1]};
+      ring_plan_t last_out[$] = '{plan_out[1]};
+      traffic_round(last_in, last_out, 1);
+    end
+    $display(
+        "MEASURE dma_stray_rsp %0d strays (%0d during traffic, %0d at idle, %0d with err, %0d at a gnt edge), %0d transfers",
+        env.mem.strays, busy_strays, idle_strays, env.mem.strays_err, env.mem.strays_at_gnt,
+        env.xfers.size());
+    if (busy_strays == 0 || idle_strays == 0) env.fail("strays did not cover traffic and idle");
   endtask
 
   // All rings eligible in one cycle: periodic rings start first, round robin in a class.

@@ -89,6 +89,11 @@ module tb_dma;
       .dma_pbuf_out_busy_o       (dma_out_busy)
   );
 
+  // The OBI protocol checkers see only the responses the memory owes: an injected stray
+  // response (stray_rsp test) breaks the subordinate's rules on purpose.
+  logic obi_stray;
+  assign obi_stray = obi_if.stray === 1'b1;
+
   bind mkv_dma mkv_obi_mgr_checker #(
       .MaxOutstanding(4)
   ) u_obi_mgr_checker (
@@ -100,9 +105,9 @@ module tb_dma;
       .we    (dma_obi_req_o.we),
       .be    (dma_obi_req_o.be),
       .wdata (dma_obi_req_o.wdata),
-      .rvalid(dma_obi_rsp_i.rvalid),
+      .rvalid(dma_obi_rsp_i.rvalid && !tb_dma.obi_stray),
       .rdata (dma_obi_rsp_i.rdata),
-      .err   (dma_obi_rsp_i.err)
+      .err   (dma_obi_rsp_i.err && !tb_dma.obi_stray)
   );
 
   // The OBI memory model as a subordinate: responses owed, in-order, err with rvalid.
@@ -117,9 +122,9 @@ module tb_dma;
       .we    (obi_if.we),
       .be    (obi_if.be),
       .wdata (obi_if.wdata),
-      .rvalid(obi_if.rvalid),
+      .rvalid(obi_if.rvalid && !obi_stray),
       .rdata (obi_if.rdata),
-      .err   (obi_if.err)
+      .err   (obi_if.err && !obi_stray)
   );
 
   initial begin

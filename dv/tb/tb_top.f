@@ -23,5 +23,6 @@ dv/tb/mkv_tlm_pkg.sv
 dv/tb/mkv_env_pkg.sv
 +incdir+dv/tb
 dv/tb/mkv_tests_pkg.sv
+dv/tb/mkv_ctrl_trace.sv
 dv/tb/tb_top.sv
 dv/tb/mkv_regs_dpi.c

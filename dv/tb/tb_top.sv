@@ -213,6 +213,8 @@ module tb_top;
     end
   end
 
+  mkv_ctrl_trace u_ctrl_trace ();  // +ctrl_trace=<file>: control outputs for reset_determinism.sh
+
   mkv_env  env;
   mkv_test test;
 
