@@ -162,6 +162,10 @@ package mkv_usb_host_pkg;
     int unsigned tx_sync_min = 3;  // SYNC time before the first TxReady
     int unsigned tx_sync_max = 6;
     int unsigned tx_stall_pct = 5;  // bit-stuff stalls of TxReady
+    // TxReady pacing, +txready (UTMI+ transmit timing): sync waits the SYNC time; first
+    // raises TxReady on the first TxValid cycle; random draws any run of low cycles before
+    // every byte (first and last included) and any TxReady while TxValid is low.
+    string tx_ready_mode = "sync";
     int unsigned rx_gap_pct = 2;  // RxValid gaps at high speed
 
     host_line_e host_line = HostIdle;
@@ -180,6 +184,34 @@ package mkv_usb_host_pkg;
     function new(virtual mkv_utmi_if vif, virtual mkv_irq_if cyc_vif);
       this.vif = vif;
       this.cyc_vif = cyc_vif;
+      if ($value$plusargs("txready=%s", tx_ready_mode) &&
+          !(tx_ready_mode inside {"sync", "first", "random"}))
+        tb_fail($sformatf("+txready=%s: expected sync, first or random", tx_ready_mode));
+    endfunction
+
+    // Low TxReady cycles before the first byte of a packet.
+    function int unsigned tx_first_wait();
+      if (tx_ready_mode == "first") return 0;
+      if (tx_ready_mode == "random") return tx_random_wait();
+      return hs ? $urandom_range(tx_sync_max, tx_sync_min) : FsByteCycles;
+    endfunction
+
+    // Low TxReady cycles before each later byte.
+    function int unsigned tx_next_wait();
+      if (tx_ready_mode == "random") return tx_random_wait();
+      if (hs) return ($urandom_range(99) < tx_stall_pct) ? 1 : 0;
+      return FsByteCycles - 1;
+    endfunction
+
+    // Random mode: mostly none or one-cycle bit-stuff stalls at HS, some long runs; at FS
+    // none one time in five, else anything up to a byte time and a bit more.
+    function int unsigned tx_random_wait();
+      int unsigned r = $urandom_range(99);
+      if (!hs) return (r < 20) ? 0 : $urandom_range(FsByteCycles + 8, 1);
+      if (r < 50) return 0;
+      if (r < 80) return 1;
+      if (r < 95) return $urandom_range(4, 2);
+      return $urandom_range(20, 5);
     endfunction
 
     function longint unsigned cycle();
@@ -254,20 +286,19 @@ package mkv_usb_host_pkg;
             tx_active = 1'b1;
             tx_cur.bytes.delete();
             tx_cur.start = cycle();
-            tx_wait = hs ? $urandom_range(tx_sync_max, tx_sync_min) : FsByteCycles;
+            tx_wait = tx_first_wait();
           end
           if (tx_wait == 0) begin
             // TxReady for the next edge: this DataOut byte is taken there.
             vif.tx_ready = 1'b1;
             tx_cur.bytes.push_back(vif.data_out);
-            if (hs) tx_wait = ($urandom_range(99) < tx_stall_pct) ? 1 : 0;
-            else tx_wait = FsByteCycles - 1;
+            tx_wait = tx_next_wait();
           end else begin
             vif.tx_ready = 1'b0;
             tx_wait--;
           end
         end else begin
-          vif.tx_ready = 1'b0;
+          vif.tx_ready = (tx_ready_mode == "random") ? 1'($urandom) : 1'b0;  // no TxValid: ignored
           if (dev_k) begin
             dev_k = 1'b0;
             dev_k_stop = cycle();
