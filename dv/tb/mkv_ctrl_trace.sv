@@ -6,9 +6,6 @@ module mkv_ctrl_trace;
   longint unsigned utmi_edges = 0;
   longint unsigned sys_edges = 0;
   longint unsigned aon_edges = 0;
-  string utmi_prev = "";
-  string sys_prev = "";
-  string aon_prev = "";
   bit reset_seen = 1'b0;  // rst_n starts high and falls at 1 ps: trace from its release
 
   always @(negedge tb_top.rst_n) reset_seen = 1'b1;
@@ -21,91 +18,126 @@ module mkv_ctrl_trace;
     end
   end
 
-  function automatic string utmi_word();
+  // Control outputs of each clock's domain, data masked by its qualifier.
+  typedef struct packed {
+    logic       tx_valid;
     logic [7:0] data_out;
-    data_out = tb_top.u_dut.u_usbdev.utmi_tx_valid_o ? tb_top.u_dut.u_usbdev.utmi_data_out_o : '0;
-    return $sformatf(
-        "txv %b data %h op %b xcvr %b term %b susp %b",
-        tb_top.u_dut.u_usbdev.utmi_tx_valid_o,
-        data_out,
-        tb_top.u_dut.u_usbdev.utmi_op_mode_o,
-        tb_top.u_dut.u_usbdev.utmi_xcvr_select_o,
-        tb_top.u_dut.u_usbdev.utmi_term_select_o,
-        tb_top.u_dut.u_usbdev.utmi_suspend_m_o
-    );
+    logic [1:0] op_mode;
+    logic [1:0] xcvr_select;
+    logic       term_select;
+    logic       suspend_m;
+  } utmi_word_t;
+
+  typedef struct packed {
+    logic        clk_req;
+    logic        irq;
+    logic        wake_irq;
+    logic        reg_gnt;
+    logic        reg_rvalid;
+    logic [31:0] reg_rdata;
+    logic        reg_err;
+    logic        dma_req;
+    logic [31:0] dma_addr;
+    logic        dma_we;
+    logic [3:0]  dma_be;
+    logic [31:0] dma_wdata;
+  } sys_word_t;
+
+  typedef struct packed {
+    logic clk_req;
+    logic wake_irq;
+    logic suspend_m;
+  } aon_word_t;
+
+  utmi_word_t utmi_prev = '0;
+  sys_word_t  sys_prev = '0;
+  aon_word_t  aon_prev = '0;
+
+  function automatic utmi_word_t utmi_word();
+    utmi_word_t w;
+    w.tx_valid    = tb_top.u_dut.u_usbdev.utmi_tx_valid_o;
+    w.data_out    = w.tx_valid ? tb_top.u_dut.u_usbdev.utmi_data_out_o : '0;
+    w.op_mode     = tb_top.u_dut.u_usbdev.utmi_op_mode_o;
+    w.xcvr_select = tb_top.u_dut.u_usbdev.utmi_xcvr_select_o;
+    w.term_select = tb_top.u_dut.u_usbdev.utmi_term_select_o;
+    w.suspend_m   = tb_top.u_dut.u_usbdev.utmi_suspend_m_o;
+    return w;
   endfunction
 
-  function automatic string sys_word();
-    logic [31:0] rdata;
-    logic [31:0] addr;
-    logic [31:0] wdata;
-    logic        we;
-    logic [ 3:0] be;
-    rdata = tb_top.u_dut.u_usbdev.reg_rvalid_o ? tb_top.u_dut.u_usbdev.reg_rdata_o : '0;
-    addr  = '0;
-    wdata = '0;
-    we    = 1'b0;
-    be    = '0;
-    if (tb_top.u_dut.u_usbdev.dma_req_o) begin
-      addr = tb_top.u_dut.u_usbdev.dma_addr_o;
-      we   = tb_top.u_dut.u_usbdev.dma_we_o;
-      be   = tb_top.u_dut.u_usbdev.dma_be_o;
-      for (int b = 0; b < 4; b++)
-        if (we && be[b]) wdata[8*b+:8] = tb_top.u_dut.u_usbdev.dma_wdata_o[8*b+:8];
+  function automatic sys_word_t sys_word();
+    sys_word_t w;
+    w = '0;
+    w.clk_req    = tb_top.u_dut.u_usbdev.clk_req_o;
+    w.irq        = tb_top.u_dut.u_usbdev.irq_o;
+    w.wake_irq   = tb_top.u_dut.u_usbdev.wake_irq_o;
+    w.reg_gnt    = tb_top.u_dut.u_usbdev.reg_gnt_o;
+    w.reg_rvalid = tb_top.u_dut.u_usbdev.reg_rvalid_o;
+    if (w.reg_rvalid) begin
+      w.reg_rdata = tb_top.u_dut.u_usbdev.reg_rdata_o;
+      w.reg_err   = tb_top.u_dut.u_usbdev.reg_err_o;
     end
-    return $sformatf(
-        "clk_req %b irq %b wake_irq %b gnt %b rvalid %b rdata %h err %b dma_req %b addr %h we %b be %b wdata %h",
-        tb_top.u_dut.u_usbdev.clk_req_o,
-        tb_top.u_dut.u_usbdev.irq_o,
-        tb_top.u_dut.u_usbdev.wake_irq_o,
-        tb_top.u_dut.u_usbdev.reg_gnt_o,
-        tb_top.u_dut.u_usbdev.reg_rvalid_o,
-        rdata,
-        tb_top.u_dut.u_usbdev.reg_rvalid_o & tb_top.u_dut.u_usbdev.reg_err_o,
-        tb_top.u_dut.u_usbdev.dma_req_o,
-        addr,
-        we,
-        be,
-        wdata
-    );
+    w.dma_req = tb_top.u_dut.u_usbdev.dma_req_o;
+    if (w.dma_req) begin
+      w.dma_addr = tb_top.u_dut.u_usbdev.dma_addr_o;
+      w.dma_we   = tb_top.u_dut.u_usbdev.dma_we_o;
+      w.dma_be   = tb_top.u_dut.u_usbdev.dma_be_o;
+      for (int b = 0; b < 4; b++)
+        if (w.dma_we && w.dma_be[b]) w.dma_wdata[8*b+:8] = tb_top.u_dut.u_usbdev.dma_wdata_o[8*b+:8];
+    end
+    return w;
   endfunction
 
   // aon_clk runs in suspend, when the other two are stopped.
-  function automatic string aon_word();
+  function automatic aon_word_t aon_word();
+    aon_word_t w;
+    w.clk_req   = tb_top.u_dut.u_usbdev.clk_req_o;
+    w.wake_irq  = tb_top.u_dut.u_usbdev.wake_irq_o;
+    w.suspend_m = tb_top.u_dut.u_usbdev.utmi_suspend_m_o;
+    return w;
+  endfunction
+
+  function automatic string utmi_text(utmi_word_t w);
+    return $sformatf("txv %b data %h op %b xcvr %b term %b susp %b", w.tx_valid, w.data_out,
+                     w.op_mode, w.xcvr_select, w.term_select, w.suspend_m);
+  endfunction
+
+  function automatic string sys_text(sys_word_t w);
     return $sformatf(
-        "clk_req %b wake_irq %b susp %b",
-        tb_top.u_dut.u_usbdev.clk_req_o,
-        tb_top.u_dut.u_usbdev.wake_irq_o,
-        tb_top.u_dut.u_usbdev.utmi_suspend_m_o
-    );
+        "clk_req %b irq %b wake_irq %b gnt %b rvalid %b rdata %h err %b dma_req %b addr %h we %b be %b wdata %h",
+        w.clk_req, w.irq, w.wake_irq, w.reg_gnt, w.reg_rvalid, w.reg_rdata, w.reg_err, w.dma_req,
+        w.dma_addr, w.dma_we, w.dma_be, w.dma_wdata);
+  endfunction
+
+  function automatic string aon_text(aon_word_t w);
+    return $sformatf("clk_req %b wake_irq %b susp %b", w.clk_req, w.wake_irq, w.suspend_m);
   endfunction
 
   always @(negedge tb_top.utmi_clk) begin
     if (fd != 0 && reset_seen && tb_top.rst_n) begin
-      string word;
-      word = utmi_word();
-      if (utmi_edges == 0 || word != utmi_prev) $fdisplay(fd, "utmi %0d %s", utmi_edges, word);
-      utmi_prev = word;
+      utmi_word_t w;
+      w = utmi_word();
+      if (utmi_edges == 0 || w != utmi_prev) $fdisplay(fd, "utmi %0d %s", utmi_edges, utmi_text(w));
+      utmi_prev = w;
       utmi_edges++;
     end
   end
 
   always @(negedge tb_top.sys_clk) begin
     if (fd != 0 && reset_seen && tb_top.rst_n) begin
-      string word;
-      word = sys_word();
-      if (sys_edges == 0 || word != sys_prev) $fdisplay(fd, "sys %0d %s", sys_edges, word);
-      sys_prev = word;
+      sys_word_t w;
+      w = sys_word();
+      if (sys_edges == 0 || w != sys_prev) $fdisplay(fd, "sys %0d %s", sys_edges, sys_text(w));
+      sys_prev = w;
       sys_edges++;
     end
   end
 
   always @(negedge tb_top.aon_clk) begin
     if (fd != 0 && reset_seen && tb_top.rst_n) begin
-      string word;
-      word = aon_word();
-      if (aon_edges == 0 || word != aon_prev) $fdisplay(fd, "aon %0d %s", aon_edges, word);
-      aon_prev = word;
+      aon_word_t w;
+      w = aon_word();
+      if (aon_edges == 0 || w != aon_prev) $fdisplay(fd, "aon %0d %s", aon_edges, aon_text(w));
+      aon_prev = w;
       aon_edges++;
     end
   end
