@@ -322,7 +322,7 @@ class dma_tests;
     stray_now();
     idle_strays++;
     begin
-      ring_plan_t last_in[$] = '{plan_in[1]};
+      ring_plan_t last_in [$] = '{plan_in[1]};
       ring_plan_t last_out[$] = '{plan_out[1]};
       traffic_round(last_in, last_out, 1);
     end

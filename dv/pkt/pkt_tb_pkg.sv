@@ -582,39 +582,39 @@ package pkt_tb_pkg;
   endclass
 
   class utmi_tx_phy;
-    virtual pkt_if         vif;
-    tx_expect              exp_q         [$];
-    tx_expect              cur;
-    byte_q_t               got;
+    virtual pkt_if vif;
+    tx_expect exp_q[$];
+    tx_expect cur;
+    byte_q_t got;
     // TxReady: first ready first_min..first_max cycles after TxValid rises, then
     // at HS ready_pct percent of cycles, at FS one ready every fs_gap cycles.
-    bit                    fs;
-    int                    ready_pct          = 100;
-    int                    first_min          = 3;
-    int                    first_max          = 8;
-    int                    fs_gap_min         = 4;
-    int                    fs_gap_max         = 40;
-    tx_ready_mode_e        mode               = TxReadySync;
-    tx_ready_mode_e        pkt_mode           = TxReadySync;  // this packet's (mix: drawn)
-    int                    first_ready_pkts;  // packets with TxReady on the first TxValid cycle
-    int                    stalled_pkts;  // packets with TxReady low on some later byte
-    int                    last_byte_stalls;  // low TxReady cycles on a packet's last byte
-    bit                    stalled;
-    bit                    first_ready;
-    bit                    k_mode;
-    int                    packets;
-    longint unsigned       rx_fall_cycle;
-    longint unsigned       end_cycle;
-    bit                    in_packet;
-    bit                    done_due;
-    bit                    busy_due;
-    int                    ready_wait;
-    logic                  prev_valid;
-    logic                  prev_ready;
-    logic            [7:0] prev_data;
-    logic                  prev_active_q;
-    int                    gap_min_seen       = 1000;
-    longint unsigned       k_end_cycle;
+    bit fs;
+    int ready_pct = 100;
+    int first_min = 3;
+    int first_max = 8;
+    int fs_gap_min = 4;
+    int fs_gap_max = 40;
+    tx_ready_mode_e mode = TxReadySync;
+    tx_ready_mode_e pkt_mode = TxReadySync;  // this packet's (mix: drawn)
+    int first_ready_pkts;  // packets with TxReady on the first TxValid cycle
+    int stalled_pkts;  // packets with TxReady low on some later byte
+    int last_byte_stalls;  // low TxReady cycles on a packet's last byte
+    bit stalled;
+    bit first_ready;
+    bit k_mode;
+    int packets;
+    longint unsigned rx_fall_cycle;
+    longint unsigned end_cycle;
+    bit in_packet;
+    bit done_due;
+    bit busy_due;
+    int ready_wait;
+    logic prev_valid;
+    logic prev_ready;
+    logic [7:0] prev_data;
+    logic prev_active_q;
+    int gap_min_seen = 1000;
+    longint unsigned k_end_cycle;
 
     function new(virtual pkt_if vif);
       this.vif = vif;
@@ -648,7 +648,8 @@ package pkt_tb_pkg;
     endfunction
 
     function void next_ready_wait(bit first);
-      if (pkt_mode == TxReadyRandom) ready_wait = fs ? $urandom_range(fs_gap_max, 0) : random_stall();
+      if (pkt_mode == TxReadyRandom)
+        ready_wait = fs ? $urandom_range(fs_gap_max, 0) : random_stall();
       else if (first) ready_wait = $urandom_range(first_max, first_min);
       else if (fs) ready_wait = $urandom_range(fs_gap_max, fs_gap_min) - 1;
       else ready_wait = 0;
@@ -725,7 +726,7 @@ package pkt_tb_pkg;
             int first_diff = 0;
             while (first_diff < got.size() && first_diff < cur.bytes.size() &&
                    got[first_diff] == cur.bytes[first_diff])
-              first_diff++;
+            first_diff++;
             $display("got      %p", got);
             $display("expected %p", cur.bytes);
             tb_fail($sformatf(

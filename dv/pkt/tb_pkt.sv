@@ -377,9 +377,10 @@ module tb_pkt;
       random_tx_phy(fs);
       if ($urandom_range(1, 0)) tx_send(handshake_req(), $urandom_range(2, 0));
     end
-    $display("MEASURE pkt_tx_pace %s %s: %0d packets, %0d with TxReady on the first TxValid cycle, %0d stalled after the PID, %0d low cycles on a last byte",
-             fs ? "fs" : "hs", tx_phy.mode.name(), tx_phy.packets, tx_phy.first_ready_pkts,
-             tx_phy.stalled_pkts, tx_phy.last_byte_stalls);
+    $display(
+        "MEASURE pkt_tx_pace %s %s: %0d packets, %0d with TxReady on the first TxValid cycle, %0d stalled after the PID, %0d low cycles on a last byte",
+        fs ? "fs" : "hs", tx_phy.mode.name(), tx_phy.packets, tx_phy.first_ready_pkts,
+        tx_phy.stalled_pkts, tx_phy.last_byte_stalls);
     // The PHY model must have made the pacing the mode names.
     case (tx_phy.mode)
       TxReadySync:
@@ -516,7 +517,7 @@ module tb_pkt;
       string arg;
       if ($value$plusargs("txready=%s", arg)) tx_phy.set_mode(tx_ready_mode_from_arg(arg));
     end
-    timer   = new(bus, HsTimeoutCycles, FsTimeoutCycles);
+    timer = new(bus, HsTimeoutCycles, FsTimeoutCycles);
     fork
       rx_sb.run();
       tx_phy.run();

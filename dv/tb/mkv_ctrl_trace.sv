@@ -66,7 +66,7 @@ module mkv_ctrl_trace;
 
   function automatic sys_word_t sys_word();
     sys_word_t w;
-    w = '0;
+    w            = '0;
     w.clk_req    = tb_top.u_dut.u_usbdev.clk_req_o;
     w.irq        = tb_top.u_dut.u_usbdev.irq_o;
     w.wake_irq   = tb_top.u_dut.u_usbdev.wake_irq_o;
@@ -82,7 +82,7 @@ module mkv_ctrl_trace;
       w.dma_we   = tb_top.u_dut.u_usbdev.dma_we_o;
       w.dma_be   = tb_top.u_dut.u_usbdev.dma_be_o;
       for (int b = 0; b < 4; b++)
-        if (w.dma_we && w.dma_be[b]) w.dma_wdata[8*b+:8] = tb_top.u_dut.u_usbdev.dma_wdata_o[8*b+:8];
+      if (w.dma_we && w.dma_be[b]) w.dma_wdata[8*b+:8] = tb_top.u_dut.u_usbdev.dma_wdata_o[8*b+:8];
     end
     return w;
   endfunction
@@ -97,15 +97,33 @@ module mkv_ctrl_trace;
   endfunction
 
   function automatic string utmi_text(utmi_word_t w);
-    return $sformatf("txv %b data %h op %b xcvr %b term %b susp %b", w.tx_valid, w.data_out,
-                     w.op_mode, w.xcvr_select, w.term_select, w.suspend_m);
+    return $sformatf(
+        "txv %b data %h op %b xcvr %b term %b susp %b",
+        w.tx_valid,
+        w.data_out,
+        w.op_mode,
+        w.xcvr_select,
+        w.term_select,
+        w.suspend_m
+    );
   endfunction
 
   function automatic string sys_text(sys_word_t w);
     return $sformatf(
         "clk_req %b irq %b wake_irq %b gnt %b rvalid %b rdata %h err %b dma_req %b addr %h we %b be %b wdata %h",
-        w.clk_req, w.irq, w.wake_irq, w.reg_gnt, w.reg_rvalid, w.reg_rdata, w.reg_err, w.dma_req,
-        w.dma_addr, w.dma_we, w.dma_be, w.dma_wdata);
+        w.clk_req,
+        w.irq,
+        w.wake_irq,
+        w.reg_gnt,
+        w.reg_rvalid,
+        w.reg_rdata,
+        w.reg_err,
+        w.dma_req,
+        w.dma_addr,
+        w.dma_we,
+        w.dma_be,
+        w.dma_wdata
+    );
   endfunction
 
   function automatic string aon_text(aon_word_t w);

@@ -184,8 +184,9 @@ package mkv_usb_host_pkg;
     function new(virtual mkv_utmi_if vif, virtual mkv_irq_if cyc_vif);
       this.vif = vif;
       this.cyc_vif = cyc_vif;
-      if ($value$plusargs("txready=%s", tx_ready_mode) &&
-          !(tx_ready_mode inside {"sync", "first", "random"}))
+      if ($value$plusargs(
+              "txready=%s", tx_ready_mode
+          ) && !(tx_ready_mode inside {"sync", "first", "random"}))
         tb_fail($sformatf("+txready=%s: expected sync, first or random", tx_ready_mode));
     endfunction
 
