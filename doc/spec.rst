@@ -82,12 +82,30 @@ pkt_tx (utmi)
   TxValid falls; ``pkt_prot_tx_done_o`` pulses then.
 * Packet: PID byte ``{~pid, pid}``, then for data packets ``len`` payload bytes
   read from the buffer from ``addr`` (words little-endian, as pkt_rx writes them),
-  then CRC16 low byte first. DataOut is held while TxValid is high and TxReady is
-  low (UTMI+ transmit timing).
-* Inter-packet delay: TxValid rises no earlier than ``TxGapCycles`` (2) cycles
-  after registered RxActive fell, and within one cycle of the request otherwise.
-* Buffer reads: ``ram_rd_t`` with read data ``RamRdLat`` (2) cycles later; a
-  two-word prefetch keeps a word ready before the PHY asks for its first byte.
+  then CRC16 low byte first.
+* TxReady pacing (UTMI+ transmit timing): a byte leaves on each cycle with TxValid
+  and TxReady high, exactly once; DataOut holds while TxValid is high and TxReady
+  low. TxReady may be high from the first TxValid cycle (the PID leaves there) and
+  low for any run of cycles later; TxValid stays high from the PID to the last CRC
+  byte.
+* TxValid rises (take = the cycle ``valid`` is seen with ``busy`` low):
+
+  =========================================  =====================================
+  request                                    TxValid first high
+  =========================================  =====================================
+  handshake, zero-length data                take + 1
+  data, early read hit                       take + 1
+  data, no early read                        take + 2 (``RamRdLat``)
+  =========================================  =====================================
+
+  and never before ``TxGapCycles`` (2) cycles after registered RxActive fell.
+* Early read: ``prot_pkt_tx_early_rd_i`` {valid, addr} is prot's word 0 address
+  on the cycle it registers a data request with payload. pkt_tx reads it if idle;
+  it is a hit when the next cycle takes a data request with payload from that
+  ``addr``. Any other early read is dropped (its data is never used).
+* Buffer reads: ``ram_rd_t`` with read data ``RamRdLat`` (2) cycles later; TxValid
+  waits until payload word 0 is in the two-word prefetch, which then keeps up with
+  TxReady high on every cycle.
 * ``lpm_pkt_drive_k_i``: while high and no packet is in progress, TxValid = 1
   and DataOut = 0x00 (chirp K and resume K; lpm sets OpMode 2).
 

@@ -1,5 +1,6 @@
 // Packet transmitter: handshake or data packet onto UTMI+ (PID, payload through a
 // two-word prefetch from the packet buffer, CRC16), TxReady pacing, drive-K for lpm.
+// TxReady may be high from the first TxValid cycle: TxValid waits for payload word 0.
 module mkv_pkt_tx
   import mkv_pkg::*;
   import mkv_crc_pkg::*;
@@ -8,6 +9,7 @@ module mkv_pkt_tx
     input logic rst_ni,
 
     input  tx_req_t prot_pkt_tx_req_i,
+    input  ram_rd_t prot_pkt_tx_early_rd_i,  // word 0 of the request prot registers now
     output logic    pkt_prot_tx_busy_o,
     output logic    pkt_prot_tx_done_o,
 
@@ -31,7 +33,7 @@ module mkv_pkt_tx
 
   typedef enum logic [1:0] {
     TxIdle,
-    TxGap,    // request taken, PID on DataOut, waiting for the inter-packet delay
+    TxGap,    // request taken, PID on DataOut, waiting for the gap and payload word 0
     TxSend,
     TxDriveK
   } tx_state_e;
@@ -53,6 +55,8 @@ module mkv_pkt_tx
   logic       [     ByteOffW-1:0] lane_q;  // byte of the head prefetch word
   logic       [             15:0] crc_q;
   logic       [         GapW-1:0] gap_q;
+  logic                           early_q;  // early read issued last cycle, from idle
+  pbuf_addr_t                     early_addr_q;
 
   // Prefetch: reads in flight plus words held never exceed PrefetchWords.
   pbuf_addr_t                     rd_addr_q;
@@ -67,6 +71,10 @@ module mkv_pkt_tx
   // Request, gap and byte sequencing
   // --------------------------------------------------------------------------
   logic                           take;
+  logic                           early_rd;  // read word 0 ahead of the request
+  logic                           early_hit;  // taken request's word 0 was read last cycle
+  logic                           need_word0;  // taken request has payload
+  logic                           word0_next;  // payload word 0 is in the head next cycle
   logic                           gap_open;  // TxValid may be high next cycle
   logic       [         GapW-1:0] gap_d;
   logic                           byte_taken;  // PHY took DataOut this cycle
@@ -78,6 +86,9 @@ module mkv_pkt_tx
   logic       [              7:0] pay_byte;
 
   assign take = prot_pkt_tx_req_i.valid & (state_q == TxIdle);
+  assign need_word0 = prot_pkt_tx_req_i.data & (prot_pkt_tx_req_i.len != '0);
+  assign early_rd = prot_pkt_tx_early_rd_i.valid & (state_q == TxIdle) & ~take;
+  assign early_hit = take & need_word0 & early_q & (early_addr_q == prot_pkt_tx_req_i.addr);
 
   always_comb begin
     if (pkt_rx_active_i) begin
@@ -94,8 +105,12 @@ module mkv_pkt_tx
   assign load_pay = byte_taken & pkt_data_q & (phase_q inside {PhPid, PhData}) & (pay_left_q != '0);
   assign pkt_last = byte_taken & ((phase_q == PhCrcHi) | ((phase_q == PhPid) & ~pkt_data_q));
 
-  // The head word comes straight from the RAM when it lands as it is needed.
-  assign push = rd_pipe_q[RamRdLat-1];
+  // The head word comes straight from the RAM when it lands as it is needed. A read that
+  // lands outside a packet is a stale early read.
+  assign push = rd_pipe_q[RamRdLat-1] & (state_q inside {TxGap, TxSend});
+  // The first read to land is word 0: TxValid may rise once it is in the head, since the
+  // PHY may take the PID on the first TxValid cycle and ask for byte 0 on the next.
+  assign word0_next = (slot_cnt_q != '0) | push | rd_pipe_q[RamRdLat-2];
   assign head_word = (slot_cnt_q != '0) ? slot_q[slot_rd_q] : pbuf_pkt_tx_rdata_i;
   assign pay_byte = head_word[8*lane_q+:8];
   assign pop = load_pay & ((lane_q == LastLane) | (pay_left_q == LenW'(1)));
@@ -118,8 +133,9 @@ module mkv_pkt_tx
       case (state_q)
         TxIdle: begin
           if (take) begin
-            state_q    <= gap_open ? TxSend : TxGap;
-            tx_valid_q <= gap_open;
+            // An early read of word 0 lands next cycle (RamRdLat = 2).
+            state_q    <= (gap_open & (~need_word0 | early_hit)) ? TxSend : TxGap;
+            tx_valid_q <= gap_open & (~need_word0 | early_hit);
             phase_q    <= PhPid;
             data_out_q <= {~prot_pkt_tx_req_i.pid, prot_pkt_tx_req_i.pid};
             pkt_data_q <= prot_pkt_tx_req_i.data;
@@ -133,7 +149,7 @@ module mkv_pkt_tx
           end
         end
         TxGap: begin
-          if (gap_open) begin
+          if (gap_open & (~pkt_data_q | (pay_left_q == '0) | word0_next)) begin
             state_q    <= TxSend;
             tx_valid_q <= 1'b1;
           end
@@ -176,11 +192,13 @@ module mkv_pkt_tx
   assign utmi_tx_valid_o    = tx_valid_q;
 
   // --------------------------------------------------------------------------
-  // Buffer reads: word 0 is read on the cycle the request is taken
+  // Buffer reads: word 0 is read on the cycle before the take (early read from prot)
+  // or on the take; reads in flight at the take other than that early read are dropped.
   // --------------------------------------------------------------------------
-  logic       rd_first;
-  logic       rd_more;
-  logic [1:0] rd_inflight;
+  logic                rd_first;
+  logic                rd_more;
+  logic [         1:0] rd_inflight;
+  logic [RamRdLat-2:0] rd_keep;  // reads in flight that belong to the packet
 
   always_comb begin
     rd_inflight = '0;
@@ -189,27 +207,47 @@ module mkv_pkt_tx
     end
   end
 
-  assign rd_first = take & prot_pkt_tx_req_i.data & (prot_pkt_tx_req_i.len != '0);
+  assign rd_first = take & need_word0 & ~early_hit;
+  // At the take only the early read of its word 0 (issued last cycle) stays in flight.
+  always_comb begin
+    rd_keep = '1;
+    if (take) begin
+      rd_keep    = '0;
+      rd_keep[0] = early_hit;
+    end
+  end
   assign rd_more = (state_q inside {TxGap, TxSend}) & (rd_left_q != '0) &
                    ((slot_cnt_q + rd_inflight) < 2'(PrefetchWords));
 
   always_comb begin
-    pkt_pbuf_tx_rd_o.valid = rd_first | rd_more;
-    pkt_pbuf_tx_rd_o.addr  = rd_first ? prot_pkt_tx_req_i.addr : rd_addr_q;
+    pkt_pbuf_tx_rd_o.valid = early_rd | rd_first | rd_more;
+    if (early_rd) begin
+      pkt_pbuf_tx_rd_o.addr = prot_pkt_tx_early_rd_i.addr;
+    end else if (rd_first) begin
+      pkt_pbuf_tx_rd_o.addr = prot_pkt_tx_req_i.addr;
+    end else begin
+      pkt_pbuf_tx_rd_o.addr = rd_addr_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_addr_q  <= '0;
-      rd_left_q  <= '0;
-      rd_pipe_q  <= '0;
-      slot_q     <= '0;
-      slot_wr_q  <= 1'b0;
-      slot_rd_q  <= 1'b0;
-      slot_cnt_q <= '0;
+      rd_addr_q    <= '0;
+      rd_left_q    <= '0;
+      rd_pipe_q    <= '0;
+      early_q      <= 1'b0;
+      early_addr_q <= '0;
+      slot_q       <= '0;
+      slot_wr_q    <= 1'b0;
+      slot_rd_q    <= 1'b0;
+      slot_cnt_q   <= '0;
     end else begin
-      rd_pipe_q <= {rd_pipe_q[RamRdLat-2:0], pkt_pbuf_tx_rd_o.valid};
-      if (rd_first) begin
+      rd_pipe_q <= {rd_pipe_q[RamRdLat-2:0] & rd_keep, pkt_pbuf_tx_rd_o.valid};
+      early_q   <= early_rd;
+      if (early_rd) begin
+        early_addr_q <= prot_pkt_tx_early_rd_i.addr;
+      end
+      if (take && need_word0) begin
         rd_addr_q <= prot_pkt_tx_req_i.addr + 1'b1;
         // Words after word 0: ceil(len / 8) - 1 = (len - 1) / 8.
         rd_left_q <= WordCntW'((prot_pkt_tx_req_i.len - 1'b1) >> ByteOffW);

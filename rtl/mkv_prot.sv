@@ -19,6 +19,7 @@ module mkv_prot
     output rx_dest_t prot_pkt_rx_dest_o,
     output logic     prot_pkt_wait_o,
     output tx_req_t  prot_pkt_tx_req_o,
+    output ram_rd_t  prot_pkt_tx_early_rd_o,  // word 0 of the data request registered now
     input  logic     pkt_prot_tx_busy_i,
     input  logic     pkt_prot_tx_done_i,
 
@@ -358,6 +359,7 @@ module mkv_prot
   rx_dest_t rx_dest_d;
   tx_req_t tx_req_q;
   tx_req_t tx_req_d;
+  ram_rd_t tx_early_rd;
   logic wait_d;  // turnaround timer start, on the tx done or token done cycle
   logic in_hold_q;  // an IN transaction holds a head buffer
   logic in_hold_d;
@@ -441,6 +443,7 @@ module mkv_prot
     xact_d            = xact_q;
     rx_dest_d         = rx_dest_q;
     tx_req_d          = tx_req_q;
+    tx_early_rd       = '0;
     wait_d            = 1'b0;
     in_hold_d         = in_hold_q;
     in_ring_d         = in_ring_q;
@@ -629,6 +632,8 @@ module mkv_prot
                   iso_sent_pid = stage_q.in_rec.pid;
                   underrun_d   = stage_q.in_underrun ? ring_bit(stage_q.ring) : '0;
                 end
+                // pkt tx reads payload word 0 now, one cycle ahead of the request.
+                tx_early_rd = '{valid: tx_req_d.len != '0, addr: tx_req_d.addr};
               end
               default:    ;
             endcase
@@ -702,6 +707,7 @@ module mkv_prot
       stage_d.valid    = 1'b0;
       rx_dest_d        = DestNone;
       tx_req_d.valid   = 1'b0;
+      tx_early_rd      = '0;
       wait_d           = 1'b0;
       in_hold_d        = 1'b0;
       release_d        = '0;
@@ -810,6 +816,7 @@ module mkv_prot
   assign prot_pkt_rx_dest_o     = rx_dest_q;
   assign prot_pkt_wait_o        = wait_d;
   assign prot_pkt_tx_req_o      = tx_req_q;
+  assign prot_pkt_tx_early_rd_o = tx_early_rd;
   assign prot_pbuf_in_release_o = release_q;
   assign prot_pbuf_out_commit_o = commit_q;
   assign prot_pbuf_out_flush_o  = flush_q;

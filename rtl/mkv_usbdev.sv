@@ -91,6 +91,7 @@ module mkv_usbdev
   rx_dest_t   prot_pkt_rx_dest;
   logic       prot_pkt_wait;
   tx_req_t    prot_pkt_tx_req;
+  ram_rd_t    prot_pkt_tx_early_rd;
   logic       pkt_prot_tx_busy;
   logic       pkt_prot_tx_done;
   ram_rd_t    pkt_pbuf_tx_rd;
@@ -191,18 +192,19 @@ module mkv_usbdev
   );
 
   mkv_pkt_tx u_pkt_tx (
-    .clk_i               (utmi_clk_i),
-    .rst_ni              (utmi_rst_n),
-    .prot_pkt_tx_req_i   (prot_pkt_tx_req),
-    .pkt_prot_tx_busy_o  (pkt_prot_tx_busy),
-    .pkt_prot_tx_done_o  (pkt_prot_tx_done),
-    .lpm_pkt_drive_k_i   (lpm_pkt_drive_k),
-    .pkt_rx_active_i     (pkt_rx_active),
-    .pkt_pbuf_tx_rd_o    (pkt_pbuf_tx_rd),
-    .pbuf_pkt_tx_rdata_i (pbuf_pkt_tx_rdata),
-    .utmi_data_out_o     (utmi_data_out_o),
-    .utmi_tx_valid_o     (utmi_tx_valid_o),
-    .utmi_tx_ready_i     (utmi_tx_ready_i)
+    .clk_i                  (utmi_clk_i),
+    .rst_ni                 (utmi_rst_n),
+    .prot_pkt_tx_req_i      (prot_pkt_tx_req),
+    .prot_pkt_tx_early_rd_i (prot_pkt_tx_early_rd),
+    .pkt_prot_tx_busy_o     (pkt_prot_tx_busy),
+    .pkt_prot_tx_done_o     (pkt_prot_tx_done),
+    .lpm_pkt_drive_k_i      (lpm_pkt_drive_k),
+    .pkt_rx_active_i        (pkt_rx_active),
+    .pkt_pbuf_tx_rd_o       (pkt_pbuf_tx_rd),
+    .pbuf_pkt_tx_rdata_i    (pbuf_pkt_tx_rdata),
+    .utmi_data_out_o        (utmi_data_out_o),
+    .utmi_tx_valid_o        (utmi_tx_valid_o),
+    .utmi_tx_ready_i        (utmi_tx_ready_i)
   );
 
   // ------------------------------------------------------------------------
@@ -221,6 +223,7 @@ module mkv_usbdev
     .prot_pkt_rx_dest_o          (prot_pkt_rx_dest),
     .prot_pkt_wait_o             (prot_pkt_wait),
     .prot_pkt_tx_req_o           (prot_pkt_tx_req),
+    .prot_pkt_tx_early_rd_o      (prot_pkt_tx_early_rd),
     .pkt_prot_tx_busy_i          (pkt_prot_tx_busy),
     .pkt_prot_tx_done_i          (pkt_prot_tx_done),
     .pbuf_prot_in_head_i         (pbuf_prot_in_head),

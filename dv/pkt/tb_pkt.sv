@@ -43,19 +43,21 @@ module tb_pkt;
       .pkt_pbuf_rx_wr_o  (bus.rx_wr)
   );
 
+  // No early read of word 0: TxValid waits for it after the take.
   mkv_pkt_tx u_pkt_tx (
-      .clk_i              (clk),
-      .rst_ni             (bus.rst_n),
-      .prot_pkt_tx_req_i  (bus.tx_req),
-      .pkt_prot_tx_busy_o (bus.tx_busy),
-      .pkt_prot_tx_done_o (bus.tx_done),
-      .lpm_pkt_drive_k_i  (bus.drive_k),
-      .pkt_rx_active_i    (bus.rx_active_q),
-      .pkt_pbuf_tx_rd_o   (bus.tx_rd),
-      .pbuf_pkt_tx_rdata_i(bus.tx_rdata),
-      .utmi_data_out_o    (bus.data_out),
-      .utmi_tx_valid_o    (bus.tx_valid),
-      .utmi_tx_ready_i    (bus.tx_ready)
+      .clk_i                 (clk),
+      .rst_ni                (bus.rst_n),
+      .prot_pkt_tx_req_i     (bus.tx_req),
+      .prot_pkt_tx_early_rd_i('0),
+      .pkt_prot_tx_busy_o    (bus.tx_busy),
+      .pkt_prot_tx_done_o    (bus.tx_done),
+      .lpm_pkt_drive_k_i     (bus.drive_k),
+      .pkt_rx_active_i       (bus.rx_active_q),
+      .pkt_pbuf_tx_rd_o      (bus.tx_rd),
+      .pbuf_pkt_tx_rdata_i   (bus.tx_rdata),
+      .utmi_data_out_o       (bus.data_out),
+      .utmi_tx_valid_o       (bus.tx_valid),
+      .utmi_tx_ready_i       (bus.tx_ready)
   );
 
   rx_scoreboard    rx_sb;

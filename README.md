@@ -88,8 +88,6 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   simulation, measured with `.ci/run` on a clean clone); the power, iso and enumeration
   tests simulate 3-10 ms each (1-3 minutes of wall time), so a 2-core machine needs an
   estimated 90-95 minutes; both are over the 10-minute aim.
-- pkt_tx needs TxReady low on the first TxValid cycle (the PHY's SYNC time, UTMI+ transmit
-  timing); a PHY that asserts TxReady at once would get a wrong first payload byte.
 - SET_ADDRESS: firmware must write DEV_ADDR before acknowledging the SETUP; otherwise the
   new address waits for the next ACKed EP0 IN. The address word is stamped with the
   newest SETUP regs has received: if a new SETUP lands between firmware reading a
