@@ -140,8 +140,8 @@ R-7). Each was run as a directed test; the design was fixed where it failed.
    * - R-4
      - medium
      - Hi-bw iso, mult 3: the host reads DATA2 of a group and stops for the microframe; the next microframe sends DATA1, DATA0, which the host takes as a complete short microframe; later groups go out a microframe late.
-     - First-of-group bit in the IN commit; an iso ring that has sent nothing in the microframe releases unsent every head buffer that is not first-of-group and flags underrun.
-     - tb/iso_mid_group, tb/iso_mid_group_nodelay (composite); dma/iso_hibw_pid (first bit)
+     - First-of-group bit in the IN commit; an iso ring that has sent nothing in the microframe releases unsent every head buffer that is not first-of-group and flags underrun. A first-of-group buffer goes only as a microframe's first packet. A microframe start (SOF or prediction) between an IN token's record and its decision lets only a first-of-group buffer go; otherwise zero-length DATA0 and underrun.
+     - tb/iso_mid_group, tb/iso_mid_group_nodelay (composite); dma/iso_hibw_pid (first bit); the start landing between record and decision is reasoned, no committed test drives it
    * - R-5
      - low
      - With clocks off by up to 1,000 ppm, a missed-SOF timer that fires at the nominal time counts a late SOF again; one that waits a margin instead starts the microframe after the host's first iso token (found by tb/iso_hibw), and FRAME ignored predicted microframes (found by tb/dr17_lost_sof).

@@ -162,6 +162,26 @@ data bad (CRC, RxError..)  no response, no commit
   packet, one per cycle when no transaction releases, until a first-of-group
   buffer is at the head; buffers committed late are dropped the same way. Each
   drop raises the ring's underrun. Other ring types always see ``first = 1``.
+  A first-of-group buffer goes only as the first packet of a microframe; one at
+  the head later in the microframe (behind a cut group) gets the zero-length
+  DATA0 with underrun and waits for the next microframe.
+* Iso IN framing against the microframe start (a good SOF or a prediction,
+  ``uframe_start`` on cycle S): an IN token's record is built on the cycle before
+  ``tok_early`` (E - 1) and decided on ``done`` (D). The packet belongs to the
+  microframe current at D; the ring's packet count counts it there.
+
+  ==================  ==========================================================
+  S                   IN token answer
+  ==================  ==========================================================
+  S < E               record already in the new microframe: by the record
+  E <= S <= D         head buffer sent only if it was in the record and is
+                      first-of-group; else zero-length DATA0 and underrun (it
+                      is the new microframe's DATA0: the ring sends nothing more
+                      until the next start)
+  S > D               packet counted in the old microframe; the new one starts at
+                      count 0, so the rest of the group after the release is
+                      dropped as stale
+  ==================  ==========================================================
 * SOF: good SOF tokens set the 11-bit frame; the microframe counts SOFs with the
   same frame number (0-7) and restarts on a new one. A timer predicts a missed SOF
   at its nominal time (7,500 cycles HS, 60,000 FS, after the last SOF or

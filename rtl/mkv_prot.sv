@@ -61,21 +61,23 @@ module mkv_prot
 
   // Token stage: the addressed ring's records, captured at tok_early.
   typedef struct packed {
-    logic      valid;        // token captured, its done not seen yet
+    logic      valid;         // token captured, its done not seen yet
     pid_e      pid;
     ring_idx_t ring;
     dev_addr_t addr;
-    logic      pend_hit;     // token to the pending address: it applies at done
-    logic      ep0_ack_tok;  // OUT or PING to this device's EP0 (DR-16)
-    in_rec_t   in_rec;       // rsp None unless an IN to an existing ring of this device
+    logic      pend_hit;      // token to the pending address: it applies at done
+    logic      ep0_ack_tok;   // OUT or PING to this device's EP0 (DR-16)
+    in_rec_t   in_rec;        // rsp None unless an IN to an existing ring of this device
     logic      in_has_buf;
     logic      in_underrun;
     logic      in_iso;
-    out_rec_t  out_rec;      // rsp None unless an OUT/PING to an existing ring of this device
+    logic      in_first;      // head buffer is the first of a hi-bw iso group
+    logic      uframe_moved;  // a microframe started after the record was built
+    out_rec_t  out_rec;       // rsp None unless an OUT/PING to an existing ring of this device
     logic      out_take;
     logic      out_iso;
-    logic      ping_ok;      // PING allowed: high speed, bulk or control ring
-    logic      setup_ok;     // SETUP to this device's EP0 with EP0 OUT enabled
+    logic      ping_ok;       // PING allowed: high speed, bulk or control ring
+    logic      setup_ok;      // SETUP to this device's EP0 with EP0 OUT enabled
   } stage_t;
 
   // OUT/SETUP transaction between token and data.
@@ -94,6 +96,7 @@ module mkv_prot
   logic     [ NumIn:0] in_has_buf;
   logic     [ NumIn:0] in_underrun;
   logic     [ NumIn:0] in_iso;
+  logic     [ NumIn:0] in_first;
   /* verilator lint_off UNUSEDSIGNAL */  // only EP0's stall feeds the stall-cleared evt
   logic     [ NumIn:0] in_stall;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -151,6 +154,7 @@ module mkv_prot
         .rec_o              (in_rec[r]),
         .rec_has_buf_o      (in_has_buf[r]),
         .rec_underrun_o     (in_underrun[r]),
+        .rec_first_o        (in_first[r]),
         .drop_req_o         (in_drop_req[r]),
         .iso_o              (in_iso[r]),
         .stall_o            (in_stall[r])
@@ -257,6 +261,7 @@ module mkv_prot
   logic               tok_in_has_buf;
   logic               tok_in_underrun;
   logic               tok_in_iso;
+  logic               tok_in_first;
   out_rec_t           tok_out_rec;
   logic               tok_out_take;
   logic               tok_out_iso;
@@ -279,12 +284,14 @@ module mkv_prot
     tok_in_has_buf  = 1'b0;
     tok_in_underrun = 1'b0;
     tok_in_iso      = 1'b0;
+    tok_in_first    = 1'b0;
     for (int r = 0; r <= NumIn; r++) begin
       if (tok.endp == ring_idx_t'(r)) begin
         tok_in_rec      = in_rec[r];
         tok_in_has_buf  = in_has_buf[r];
         tok_in_underrun = in_underrun[r];
         tok_in_iso      = in_iso[r];
+        tok_in_first    = in_first[r];
       end
     end
     tok_out_rec  = '0;
@@ -302,17 +309,20 @@ module mkv_prot
   end
 
   always_comb begin
-    tok_stage             = '0;
-    tok_stage.valid       = 1'b1;
-    tok_stage.pid         = tok.pid;
-    tok_stage.ring        = tok.endp;
-    tok_stage.addr        = tok.addr;
-    tok_stage.pend_hit    = tok_pend_hit;
-    tok_stage.ep0_ack_tok = tok_addr_hit && (tok.endp == '0) && (tok.pid inside {PidOut, PidPing});
-    tok_stage.in_rec      = tok_in_rec;
-    tok_stage.in_has_buf  = tok_in_has_buf;
-    tok_stage.in_underrun = tok_in_underrun;
-    tok_stage.in_iso      = tok_in_iso;
+    tok_stage              = '0;
+    tok_stage.valid        = 1'b1;
+    tok_stage.pid          = tok.pid;
+    tok_stage.ring         = tok.endp;
+    tok_stage.addr         = tok.addr;
+    tok_stage.pend_hit     = tok_pend_hit;
+    tok_stage.ep0_ack_tok  = tok_addr_hit && (tok.endp == '0) && (tok.pid inside {PidOut, PidPing});
+    tok_stage.in_rec       = tok_in_rec;
+    tok_stage.in_has_buf   = tok_in_has_buf;
+    tok_stage.in_underrun  = tok_in_underrun;
+    tok_stage.in_iso       = tok_in_iso;
+    tok_stage.in_first     = tok_in_first;
+    // The record was built the cycle before: a microframe start now postdates it.
+    tok_stage.uframe_moved = uframe_start;
     if (!(tok_addr_hit && tok_in_exists && (tok.pid == PidIn))) begin
       tok_stage.in_rec.rsp = InRspNone;
     end
@@ -360,6 +370,7 @@ module mkv_prot
   tx_req_t tx_req_q;
   tx_req_t tx_req_d;
   ram_rd_t tx_early_rd;
+  logic iso_uframe_moved;  // a microframe started between the IN record and its decision
   logic wait_d;  // turnaround timer start, on the tx done or token done cycle
   logic in_hold_q;  // an IN transaction holds a head buffer
   logic in_hold_d;
@@ -444,6 +455,7 @@ module mkv_prot
     rx_dest_d         = rx_dest_q;
     tx_req_d          = tx_req_q;
     tx_early_rd       = '0;
+    iso_uframe_moved  = 1'b0;
     wait_d            = 1'b0;
     in_hold_d         = in_hold_q;
     in_ring_d         = in_ring_q;
@@ -487,6 +499,8 @@ module mkv_prot
     if (rx.tok_early) begin
       stage_d   = tok_stage;
       rx_dest_d = tok_dest;
+    end else if (stage_q.valid && uframe_start) begin
+      stage_d.uframe_moved = 1'b1;
     end
 
     case (state_q)
@@ -628,9 +642,19 @@ module mkv_prot
                 in_iso_d = stage_q.in_iso;
                 in_buf_d = stage_q.in_rec.buf_idx;
                 if (stage_q.in_iso) begin
+                  underrun_d = stage_q.in_underrun ? ring_bit(stage_q.ring) : '0;
+                  // Iso framing: this packet belongs to the microframe current now. If one
+                  // started after the record was built, only a group's first buffer may go;
+                  // anything else becomes the zero-length DATA0 that ends the microframe.
+                  iso_uframe_moved = stage_q.uframe_moved || uframe_start;
+                  if (iso_uframe_moved && !(stage_q.in_has_buf && stage_q.in_first)) begin
+                    tx_req_d.pid = PidData0;
+                    tx_req_d.len = '0;
+                    in_has_buf_d = 1'b0;
+                    underrun_d   = ring_bit(stage_q.ring);
+                  end
                   in_iso_sent  = in_bit(stage_q.ring);
-                  iso_sent_pid = stage_q.in_rec.pid;
-                  underrun_d   = stage_q.in_underrun ? ring_bit(stage_q.ring) : '0;
+                  iso_sent_pid = tx_req_d.pid;
                 end
                 // pkt tx reads payload word 0 now, one cycle ahead of the request.
                 tx_early_rd = '{valid: tx_req_d.len != '0, addr: tx_req_d.addr};

@@ -23,6 +23,7 @@ module mkv_prot_ring_in
     output in_rec_t   rec_o,
     output logic      rec_has_buf_o,        // record sends the head buffer
     output logic      rec_underrun_o,       // record is an iso zero-length packet for lack of data
+    output logic      rec_first_o,          // record's head buffer is first of its group
     output logic      drop_req_o,           // iso head left from a cut group: release it unsent
     output logic      iso_o,
     output logic      stall_o
@@ -50,13 +51,16 @@ module mkv_prot_ring_in
   logic                    has_buf_q;
   logic                    underrun_d;
   logic                    underrun_q;
+  logic                    first_q;
 
   logic                    iso;
   logic                    guard;
   logic     [         1:0] mult;
   logic     [         1:0] iso_cnt_base;
   logic     [         1:0] iso_cnt_next;
+  logic                    iso_done_base;
   logic                    head_stale;
+  logic                    head_in_order;  // head may go as the next packet of the microframe
 
   assign iso   = ep_type_q == EpIso;
   assign guard = release_i || (guard_q != '0);
@@ -117,8 +121,10 @@ module mkv_prot_ring_in
 
   // Hi-bw iso IN: each microframe restarts the sequence; after DATA0 or mult
   // packets the ring answers zero-length DATA0 until the next microframe.
-  assign iso_cnt_base = uframe_start_i ? 2'd0 : iso_cnt_q;
-  assign iso_cnt_next = iso_cnt_base + 2'd1;
+  // The record and the drop see a microframe start on its own cycle, like the count.
+  assign iso_cnt_base  = uframe_start_i ? 2'd0 : iso_cnt_q;
+  assign iso_done_base = uframe_start_i ? 1'b0 : iso_done_q;
+  assign iso_cnt_next  = iso_cnt_base + 2'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +149,9 @@ module mkv_prot_ring_in
                       pbuf_prot_in_head_i.ready && !pbuf_prot_in_head_i.first;
   // guard_q, not the release itself: the release comes from this request.
   assign drop_req_o = head_stale && (guard_q == '0);
+  // A group's first buffer goes only as the first packet of a microframe, the rest only
+  // after it; a first buffer behind a cut group waits for the next microframe.
+  assign head_in_order = pbuf_prot_in_head_i.first == (iso_cnt_base == 2'd0);
 
   // Response record, recomputed every cycle from local state and the head view.
   always_comb begin
@@ -166,12 +175,12 @@ module mkv_prot_ring_in
     end else if (iso) begin
       // Iso never handshakes: zero-length DATA0 when there is nothing to send.
       rec_d.rsp = InRspData;
-      if (!iso_done_q && !stall_q && pbuf_prot_in_head_i.ready && !guard && !head_stale) begin
+      if (!iso_done_base && !stall_q && pbuf_prot_in_head_i.ready && !guard && head_in_order) begin
         rec_d.pid = pbuf_prot_in_head_i.pid;
         has_buf_d = 1'b1;
       end else begin
         rec_d.len  = '0;
-        underrun_d = !iso_done_q;
+        underrun_d = !iso_done_base;
       end
     end else if (lock_i) begin
       rec_d.rsp = InRspNak;
@@ -191,16 +200,19 @@ module mkv_prot_ring_in
       rec_q      <= '0;
       has_buf_q  <= 1'b0;
       underrun_q <= 1'b0;
+      first_q    <= 1'b0;
     end else begin
       rec_q      <= rec_d;
       has_buf_q  <= has_buf_d;
       underrun_q <= underrun_d;
+      first_q    <= pbuf_prot_in_head_i.first;
     end
   end
 
   assign rec_o          = rec_q;
   assign rec_has_buf_o  = has_buf_q;
   assign rec_underrun_o = underrun_q;
+  assign rec_first_o    = first_q;
   assign iso_o          = iso;
   assign stall_o        = stall_q;
 

@@ -95,10 +95,12 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   the refused acknowledge and must write DEV_ADDR again).
 - Detached (RUN = 0): STATUS.SUSPENDED and the dma suspend stop keep their values until
   the bus reset that follows RUN = 1, so an arm written while detached waits for it.
-- Hi-bw iso: a predicted microframe start landing exactly on an IN token's last byte can
-  still send a buffer that is not first-of-group (needs a lost SOF and exact timing).
 - SOF timer: after four predicted microframes in a row the numbers hold until a good SOF;
-  five or more lost SOFs in a row leave FRAME behind until the next SOF.
+  five or more lost SOFs in a row leave FRAME behind until the next SOF. Kept on purpose:
+  with both clocks at 500 ppm (USB 2.0 sections 7.1.11, 7.1.12) a prediction may drift 7.5
+  cycles, so four stay inside the 60-cycle confirm window; a host that sends no SOF for
+  five microframes has stopped them (suspend follows after 3 ms of idle, USB 2.0 section
+  7.1.7.6), and the next good SOF sets FRAME again.
 - dma job table: the control fields of a job slot are not reset (masked by the slot's
   valid bit); X can load into commit fields in X-propagating simulation.
 - dma: a read response with no transaction outstanding is dropped; no test drives one
