@@ -82,12 +82,30 @@ pkt_tx (utmi)
   TxValid falls; ``pkt_prot_tx_done_o`` pulses then.
 * Packet: PID byte ``{~pid, pid}``, then for data packets ``len`` payload bytes
   read from the buffer from ``addr`` (words little-endian, as pkt_rx writes them),
-  then CRC16 low byte first. DataOut is held while TxValid is high and TxReady is
-  low (UTMI+ transmit timing).
-* Inter-packet delay: TxValid rises no earlier than ``TxGapCycles`` (2) cycles
-  after registered RxActive fell, and within one cycle of the request otherwise.
-* Buffer reads: ``ram_rd_t`` with read data ``RamRdLat`` (2) cycles later; a
-  two-word prefetch keeps a word ready before the PHY asks for its first byte.
+  then CRC16 low byte first.
+* TxReady pacing (UTMI+ transmit timing): a byte leaves on each cycle with TxValid
+  and TxReady high, exactly once; DataOut holds while TxValid is high and TxReady
+  low. TxReady may be high from the first TxValid cycle (the PID leaves there) and
+  low for any run of cycles later; TxValid stays high from the PID to the last CRC
+  byte.
+* TxValid rises (take = the cycle ``valid`` is seen with ``busy`` low):
+
+  =========================================  =====================================
+  request                                    TxValid first high
+  =========================================  =====================================
+  handshake, zero-length data                take + 1
+  data, early read hit                       take + 1
+  data, no early read                        take + 2 (``RamRdLat``)
+  =========================================  =====================================
+
+  and never before ``TxGapCycles`` (2) cycles after registered RxActive fell.
+* Early read: ``prot_pkt_tx_early_rd_i`` {valid, addr} is prot's word 0 address
+  on the cycle it registers a data request with payload. pkt_tx reads it if idle;
+  it is a hit when the next cycle takes a data request with payload from that
+  ``addr``. Any other early read is dropped (its data is never used).
+* Buffer reads: ``ram_rd_t`` with read data ``RamRdLat`` (2) cycles later; TxValid
+  waits until payload word 0 is in the two-word prefetch, which then keeps up with
+  TxReady high on every cycle.
 * ``lpm_pkt_drive_k_i``: while high and no packet is in progress, TxValid = 1
   and DataOut = 0x00 (chirp K and resume K; lpm sets OpMode 2).
 
@@ -144,6 +162,26 @@ data bad (CRC, RxError..)  no response, no commit
   packet, one per cycle when no transaction releases, until a first-of-group
   buffer is at the head; buffers committed late are dropped the same way. Each
   drop raises the ring's underrun. Other ring types always see ``first = 1``.
+  A first-of-group buffer goes only as the first packet of a microframe; one at
+  the head later in the microframe (behind a cut group) gets the zero-length
+  DATA0 with underrun and waits for the next microframe.
+* Iso IN framing against the microframe start (a good SOF or a prediction,
+  ``uframe_start`` on cycle S): an IN token's record is built on the cycle before
+  ``tok_early`` (E - 1) and decided on ``done`` (D). The packet belongs to the
+  microframe current at D; the ring's packet count counts it there.
+
+  ==================  ==========================================================
+  S                   IN token answer
+  ==================  ==========================================================
+  S < E               record already in the new microframe: by the record
+  E <= S <= D         head buffer sent only if it was in the record and is
+                      first-of-group; else zero-length DATA0 and underrun (it
+                      is the new microframe's DATA0: the ring sends nothing more
+                      until the next start)
+  S > D               packet counted in the old microframe; the new one starts at
+                      count 0, so the rest of the group after the release is
+                      dropped as stale
+  ==================  ==========================================================
 * SOF: good SOF tokens set the 11-bit frame; the microframe counts SOFs with the
   same frame number (0-7) and restarts on a new one. A timer predicts a missed SOF
   at its nominal time (7,500 cycles HS, 60,000 FS, after the last SOF or
