@@ -11,6 +11,7 @@ rtl/mkv_dma.sv
 dv/sva/mkv_obi_mgr_checker.sv
 dv/sva/mkv_obi_sub_checker.sv
 dv/sva/mkv_dma_checker.sv
+dv/sva/mkv_dma_tag_checker.sv
 +incdir+dv/dma
 dv/common/mkv_obi_if.sv
 dv/common/mkv_obi_pkg.sv

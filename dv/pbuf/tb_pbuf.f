@@ -11,6 +11,8 @@ rtl/mkv_pbuf_cmd.sv
 rtl/mkv_pbuf_evt.sv
 rtl/mkv_pbuf.sv
 dv/models/fakeregfile_128x64.sv
+dv/sva/mkv_cdc_hs_checker.sv
+dv/sva/mkv_ring_occ_checker.sv
 dv/pbuf/pbuf_tb_pkg.sv
 dv/pbuf/pbuf_env.sv
 dv/pbuf/tb_pbuf.sv

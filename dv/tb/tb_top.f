@@ -11,6 +11,10 @@ dv/sva/mkv_lpm_checker.sv
 dv/sva/mkv_utmi_checker.sv
 dv/sva/mkv_resp_time_checker.sv
 dv/sva/mkv_clk_activity_checker.sv
+dv/sva/mkv_cdc_hs_checker.sv
+dv/sva/mkv_ring_occ_checker.sv
+dv/sva/mkv_dma_tag_checker.sv
+dv/sva/mkv_obi_sub_formal_checker.sv
 dv/common/mkv_obi_if.sv
 dv/common/mkv_obi_pkg.sv
 dv/tb/mkv_utmi_if.sv

@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# Runs every sby task of dv/formal (JOBS at a time), one line per task with its result and
+# time; exits non-zero on any failure, undecided proof, time-out, tool error or missing tool.
+# Usage: dv/formal/run_formal.sh <build dir> [task filter regex]
+set -u -o pipefail
+out_dir=${1:?build dir}
+filter=${2:-.}
+jobs=${JOBS:-2}
+limit=${FORMAL_TIMEOUT:-240}
+here=$(cd "$(dirname "$0")" && pwd)
+export TMPDIR=/tmp
+
+missing=0
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "formal: missing tool $tool"
+    missing=1
+  fi
+done
+[ "$missing" = 0 ] || exit 2
+
+mkdir -p "$out_dir"
+# sby file : task : kind (prove = unbounded proof required, cover = every cover reached)
+tasks=(
+  cdc_hs:prove:prove cdc_hs:cover:cover
+  pbuf_in_occ:prove:prove pbuf_in_occ:cover:cover
+  dma_obi:prove:prove dma_obi:cover:cover
+  regs_obi:prove:prove regs_obi:cover:cover
+)
+
+run_one() {
+  local sby=$1 task=$2 kind=$3
+  local dir="$out_dir/${sby}_${task}" res line t0 t1 secs
+  t0=$(date +%s.%N)
+  ( cd "$here" && timeout "$limit" sby -f "$sby.sby" -d "$dir" "$task" ) >"$dir.log" 2>&1
+  local rc=$?
+  t1=$(date +%s.%N)
+  secs=$(awk -v a="$t0" -v b="$t1" 'BEGIN { printf "%.1f", b - a }')
+  if [ "$rc" = 124 ]; then
+    res="TIMEOUT"
+  elif grep -q "DONE (PASS, rc=0)" "$dir.log"; then
+    if [ "$kind" = prove ] && ! grep -Eq "successful proof by k-induction|\(abc pdr\) returned PASS" "$dir.log"; then
+      res="UNDECIDED"  # a pass without an unbounded proof
+    else
+      res="PASS"
+    fi
+  elif grep -Eq "returned FAIL|DONE \(FAIL" "$dir.log"; then
+    res="FAIL"
+  elif grep -q "DONE (UNKNOWN" "$dir.log"; then
+    res="UNDECIDED"
+  else
+    res="ERROR"
+  fi
+  line=$(printf "%-22s %-6s %-9s %7ss" "$sby" "$task" "$res" "$secs")
+  if [ "$res" != PASS ]; then
+    local detail
+    detail=$(grep -Eo "(failed assertion|unreached cover statement)[^ ]* [^ ]+" "$dir.log" |
+             sed 's/ at$//' | sort -u | tr '\n' ';')
+    line="$line  ${detail:-see $dir.log}"
+  fi
+  echo "$line" > "$dir.result"
+  echo "$line"
+}
+export -f run_one
+export out_dir here limit
+
+printf "%s\n" "${tasks[@]}" | grep -E "$filter" | tr ':' ' ' |
+  xargs -P "$jobs" -n 3 bash -c 'run_one "$@"' _ >/dev/null
+status=0
+for t in "${tasks[@]}"; do
+  IFS=: read -r sby task kind <<<"$t"
+  echo "$t" | grep -Eq "$filter" || continue
+  f="$out_dir/${sby}_${task}.result"
+  if [ -f "$f" ]; then
+    cat "$f"
+    grep -q " PASS " "$f" || status=1
+  else
+    printf "%-22s %-6s %-9s\n" "$sby" "$task" "NORESULT"
+    status=1
+  fi
+done
+echo "formal: $([ $status = 0 ] && echo PASS || echo FAIL)"
+exit $status
