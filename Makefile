@@ -72,3 +72,15 @@ clean:
 
 .PHONY: all lint elab test sim synth clean FORCE $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) \
         $(addprefix run-,$(RUN_NAMES))
+
+# ---------------------------------------------------------------------------
+# formal: SymbiYosys proofs and covers of dv/formal, one line per task
+# (doc/formal.rst); fails on any failure, undecided proof, time-out or missing tool.
+# ---------------------------------------------------------------------------
+FORMAL_DIR  ?= $(BUILD)/formal
+FORMAL_JOBS ?= 2
+
+formal:
+	JOBS=$(FORMAL_JOBS) dv/formal/run_formal.sh $(FORMAL_DIR)
+
+.PHONY: formal

@@ -116,4 +116,5 @@ reset after HS idle, detach in suspend                      reset_from_suspend, 
 registers: every register, W1C, unmapped err                tb/regs_header
 ==========================================================  ======================================
 
-Not yet in the plan's runs: coverage collection, formal     proofs and mutation runs.
+Not yet in the plan's runs: coverage collection and mutation runs. Formal proofs (``make formal``)
+are listed in doc/formal.rst.

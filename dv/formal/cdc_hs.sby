@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL mkv_formal_stubs.sv mkv_sync_meta.sv mkv_cdc_hs.sv mkv_cdc_hs_checker.sv cdc_hs_harness.sv --top cdc_hs_harness --blackboxed-module mkv_formal_init --blackboxed-module mkv_formal_any --blackboxed-module mkv_formal_past
+read_slang -D FORMAL mkv_formal_stubs.sv mkv_sync_meta.sv mkv_cdc_hs.sv mkv_cdc_hs_checker.sv cdc_hs_harness.sv --top cdc_hs_harness --blackboxed-module mkv_formal_init --blackboxed-module mkv_formal_any --blackboxed-module mkv_formal_clk_ratio
 read_verilog -formal -overwrite mkv_formal_prims.v
 prep -top cdc_hs_harness
 # free inputs inside generate blocks get witness names without brackets

@@ -15,7 +15,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL mkv_formal_stubs.sv mkv_pkg.sv mkv_dma_pkg.sv mkv_dma_fifo.sv mkv_dma_obi.sv mkv_dma_tag_checker.sv dma_fifo_view.sv dma_obi_harness.sv --top dma_obi_harness --blackboxed-module mkv_formal_init --blackboxed-module mkv_formal_any --blackboxed-module mkv_formal_past
+read_slang -D FORMAL mkv_formal_stubs.sv mkv_pkg.sv mkv_dma_pkg.sv mkv_dma_fifo.sv mkv_dma_obi.sv mkv_dma_tag_checker.sv dma_fifo_view.sv dma_obi_harness.sv --top dma_obi_harness --blackboxed-module mkv_formal_init --blackboxed-module mkv_formal_any --blackboxed-module mkv_formal_clk_ratio
 read_verilog -formal -overwrite mkv_formal_prims.v
 prep -top dma_obi_harness
 

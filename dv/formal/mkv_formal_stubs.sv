@@ -10,8 +10,9 @@ module mkv_formal_any (
 );
 endmodule
 
-module mkv_formal_past (
-    input  logic d_i,
-    output logic q_o
+module mkv_formal_clk_ratio (
+    input  logic fast_i,
+    input  logic slow_i,
+    output logic ok_o
 );
 endmodule

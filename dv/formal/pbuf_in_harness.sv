@@ -64,37 +64,17 @@ module pbuf_in_harness
 `ifdef MKV_FORMAL_CLK_RATIO
   // Architecture section 1: sys_clk (400 MHz) runs faster than utmi_clk (60 MHz) while
   // both run. Assumed here as at least two sys_clk edges between utmi_clk edges.
-  logic utmi_clk_prev;
-  logic utmi_tog_q;
-  logic sys_seen1_q;
-  logic sys_seen2_q;
+  logic ratio_ok;
 
-  mkv_formal_past u_utmi_clk_prev (
-      .d_i(utmi_clk_i),
-      .q_o(utmi_clk_prev)
+  mkv_formal_clk_ratio u_ratio (
+      .fast_i(sys_clk_i),
+      .slow_i(utmi_clk_i),
+      .ok_o  (ratio_ok)
   );
 
-  always_ff @(posedge utmi_clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      utmi_tog_q <= 1'b0;
-    end else begin
-      utmi_tog_q <= ~utmi_tog_q;
-    end
-  end
-
-  always_ff @(posedge sys_clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sys_seen1_q <= 1'b0;
-      sys_seen2_q <= 1'b0;
-    end else begin
-      sys_seen1_q <= utmi_tog_q;
-      sys_seen2_q <= sys_seen1_q;
-    end
-  end
-
   always_comb begin
-    if (rst_ni && utmi_clk_i && !utmi_clk_prev) begin
-      assume (sys_seen2_q == utmi_tog_q);
+    if (rst_ni) begin
+      assume (ratio_ok);
     end
   end
 `endif
@@ -119,8 +99,10 @@ module pbuf_in_harness
       cov_flush_done : cover (flush_done[1]);
       cov_two_full : cover (head[0].ready && u_dut.utmi_wcnt_gray[0] == 2'b11 &&
                             u_dut.utmi_rcnt_gray_q[0] == 2'b01);
+`ifndef MKV_FORMAL_CLK_RATIO  // deeper than the ratio cover task's depth
       cov_jump : cover (jumped_q[1]);
       cov_jump_then_avail : cover (jumped_q[1] && space[1].avail);
+`endif
     end
   end
 

@@ -14,7 +14,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -D FORMAL mkv_formal_stubs.sv mkv_pkg.sv mkv_regs_pkg.sv mkv_regs_obi.sv mkv_obi_sub_formal_checker.sv regs_obi_harness.sv --top regs_obi_harness --blackboxed-module mkv_formal_init --blackboxed-module mkv_formal_any --blackboxed-module mkv_formal_past
+read_slang -D FORMAL mkv_formal_stubs.sv mkv_pkg.sv mkv_regs_pkg.sv mkv_regs_obi.sv mkv_obi_sub_formal_checker.sv regs_obi_harness.sv --top regs_obi_harness --blackboxed-module mkv_formal_init --blackboxed-module mkv_formal_any --blackboxed-module mkv_formal_clk_ratio
 read_verilog -formal -overwrite mkv_formal_prims.v
 prep -top regs_obi_harness
 

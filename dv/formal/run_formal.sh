@@ -6,7 +6,7 @@ set -u -o pipefail
 out_dir=${1:?build dir}
 filter=${2:-.}
 jobs=${JOBS:-2}
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-600}
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 
@@ -20,11 +20,14 @@ done
 [ "$missing" = 0 ] || exit 2
 
 mkdir -p "$out_dir"
-# sby file : task : kind (prove = unbounded proof required, cover = every cover reached)
+# sby file : task : kind, longest first. prove = unbounded proof required; cover = every cover reached;
+# xfail-<assertion> = known failure (doc/formal.rst, Findings): must fail on that assertion.
 tasks=(
-  cdc_hs:prove:prove cdc_hs:cover:cover
-  pbuf_in_occ:prove:prove pbuf_in_occ:cover:cover
-  dma_obi:prove:prove dma_obi:cover:cover
+  pbuf_in_occ:prove:prove pbuf_in_occ:sys_view:xfail-occ_sys_view
+  pbuf_in_occ:cover:cover pbuf_in_occ:cover_ratio:cover
+  pbuf_out_occ:prove:prove pbuf_out_occ:free:xfail-occ_out_free pbuf_out_occ:cover:cover
+  cdc_hs:prove:prove pbuf_in_occ:sys_view_ratio:prove
+  cdc_hs:cover:cover dma_obi:prove:prove dma_obi:cover:cover
   regs_obi:prove:prove regs_obi:cover:cover
 )
 
@@ -51,7 +54,18 @@ run_one() {
   else
     res="ERROR"
   fi
-  line=$(printf "%-22s %-6s %-9s %7ss" "$sby" "$task" "$res" "$secs")
+  if [ "${kind%%-*}" = xfail ]; then
+    if [ "$res" = FAIL ] && grep -q "failed assertion.*${kind#xfail-} " "$dir.log"; then
+      res="XFAIL"  # the known counterexample, still there
+    elif [ "$res" = PASS ]; then
+      res="XPASS"  # fixed: move the task to prove and drop the finding
+    fi
+  fi
+  # solver CPU time as sby reports it; wall time depends on the machine's load
+  local cpu
+  cpu=$(grep -Eo "Elapsed process time \[H:MM:SS \(secs\)\]: [0-9:]+ \([0-9]+\)" "$dir.log" |
+        tail -n 1 | grep -Eo "\([0-9]+\)" | tr -d '()')
+  line=$(printf "%-12s %-15s %-9s wall %6ss  cpu %4ss" "$sby" "$task" "$res" "$secs" "${cpu:-?}")
   if [ "$res" != PASS ]; then
     local detail
     detail=$(grep -Eo "(failed assertion|unreached cover statement)[^ ]* [^ ]+" "$dir.log" |
@@ -73,9 +87,9 @@ for t in "${tasks[@]}"; do
   f="$out_dir/${sby}_${task}.result"
   if [ -f "$f" ]; then
     cat "$f"
-    grep -q " PASS " "$f" || status=1
+    grep -Eq " (PASS|XFAIL) " "$f" || status=1
   else
-    printf "%-22s %-6s %-9s\n" "$sby" "$task" "NORESULT"
+    printf "%-12s %-15s %-9s\n" "$sby" "$task" "NORESULT"
     status=1
   fi
 done

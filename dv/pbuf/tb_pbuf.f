@@ -13,6 +13,7 @@ rtl/mkv_pbuf.sv
 dv/models/fakeregfile_128x64.sv
 dv/sva/mkv_cdc_hs_checker.sv
 dv/sva/mkv_ring_occ_checker.sv
+dv/sva/mkv_ring_occ_out_checker.sv
 dv/pbuf/pbuf_tb_pkg.sv
 dv/pbuf/pbuf_env.sv
 dv/pbuf/tb_pbuf.sv

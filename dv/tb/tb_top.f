@@ -13,6 +13,7 @@ dv/sva/mkv_resp_time_checker.sv
 dv/sva/mkv_clk_activity_checker.sv
 dv/sva/mkv_cdc_hs_checker.sv
 dv/sva/mkv_ring_occ_checker.sv
+dv/sva/mkv_ring_occ_out_checker.sv
 dv/sva/mkv_dma_tag_checker.sv
 dv/sva/mkv_obi_sub_formal_checker.sv
 dv/common/mkv_obi_if.sv

@@ -39,10 +39,13 @@ register subordinate and OBI DMA manager, and an always-on wake domain.
 - C register header in `sw/mkv_usbdev_regs.h`; specification in `doc/spec.rst`.
 
 ## Use
-Tools: Verilator 5.052, slang, Yosys with read_slang, GNU make, g++.
+Tools: Verilator 5.052, slang, Yosys with read_slang, GNU make, g++; for `make formal`
+SymbiYosys with yices and abc.
 
 - Main top-level simulation (one bulk OUT and one bulk IN end to end): `make sim`
 - Test command: `make lint test elab`
+- Formal proofs of the handshake crossing, ring occupancy, dma tag FIFO and register OBI
+  port: `make formal` (doc/formal.rst)
 
 `rtl/mkv_usbdev_composite.f` and `rtl/mkv_usbdev_single.f` list the RTL of each
 configuration; `dv/` holds the benches (test inputs in `dv/tests/cases/`), `syn/` the
@@ -74,8 +77,8 @@ Figures from `make test` (Verilator 5.052, fixed seeds), both configurations unl
 Features not yet built or not yet measured, and weaknesses found and left open:
 
 - Not built: `make coverage` (line and branch figures; the plan's cover points are listed
-  in doc/verification.rst with the tests meant to reach them, not measured), `make formal`,
-  `make mutants` and `make pnr`.
+  in doc/verification.rst with the tests meant to reach them, not measured), `make mutants`
+  and `make pnr`.
 - Timing is after synthesis only: no placement, clock tree or routing. Reset recovery and
   removal are not timed before the reset tree is built.
 - The SOF-idle figure counts cycles with the dma clock-gate enable low and the register
