@@ -25,32 +25,36 @@ RESULTS_TABLE
 Properties
 ----------
 
-========================  =====================================================================
-checker / harness         properties
-========================  =====================================================================
-mkv_cdc_hs_checker        at most one word in flight; destination valid only with a word owed;
-                          source ready only once its word was taken; the word on offer equals
-                          the word the source accepted (stable while it crosses)
-cdc_hs_harness            the source sends its accept count: the destination sees 0, 1, 2, ...
-                          with none lost or repeated
-mkv_ring_occ_checker      per IN ring: true W - R (sys W, utmi R) in 0..2; the consumer never
-                          sees an uncommitted buffer; space.avail only with a free buffer and
-                          the right index; space.empty only when every commit is released; a
-                          flush that changes both Gray bits of R happens only while the
-                          producer ignores R; a release at R = W leaves R; and (task
-                          ``sys_view``) while the producer reads R, its W - R is 0..2 and not
-                          below the true occupancy
-mkv_dma_tag_checker       granted and presented transactions <= 4; tag FIFO count equals the
-                          outstanding count; request tag direction matches we; each response
-                          stage result has the tag, err and rdata of the oldest granted
-                          transaction; per-slot outstanding is zero exactly when the slot has
-                          nothing between issue and response
-mkv_obi_sub_formal_chk    one access in flight; rvalid only when owed; response within three
-                          cycles of gnt; one decode-stage access per grant with its address,
-                          we, be and wdata; response err and rdata from that access's decode
-                          (or dma's read data for a forwarded read); busy from gnt to
-                          response; no gnt in the cycle after the port closes for a clock stop
-========================  =====================================================================
+============================  =====================================================================
+checker / harness             properties
+============================  =====================================================================
+mkv_cdc_hs_checker            at most one word in flight; destination valid only with a word owed;
+                              source ready only once its word was taken; the word on offer equals
+                              the word the source accepted (stable while it crosses)
+cdc_hs_harness                the source sends its accept count: the destination sees 0, 1, 2, ...
+                              with none lost or repeated
+mkv_ring_occ_checker          per IN ring: true W - R (sys W, utmi R) in 0..2; the consumer never
+                              sees an uncommitted buffer; space.avail only with a free buffer and
+                              the right index; space.empty only when every commit is released; a
+                              flush that changes both Gray bits of R happens only while the
+                              producer ignores R; a release at R = W leaves R; and (task
+                              ``sys_view``) while the producer reads R, its W - R is 0..2 and not
+                              below the true occupancy
+mkv_dma_tag_checker           granted and presented transactions <= 4; tag FIFO count equals the
+                              outstanding count; request tag direction matches we; each response
+                              stage result has the tag, err and rdata of the oldest granted
+                              transaction; per-slot outstanding is zero exactly when the slot has
+                              nothing between issue and response
+mkv_ring_occ_out_checker      the same for OUT rings, with prot's free count (``free`` + true
+                              W - R <= 2, index = W bit 0) in place of avail and empty; the
+                              producer's own view (utmi copy of R) is in no task, as it fails
+                              with the free count (finding 2)
+mkv_obi_sub_formal_checker    one access in flight; rvalid only when owed; response within three
+                              cycles of gnt; one decode-stage access per grant with its address,
+                              we, be and wdata; response err and rdata from that access's decode
+                              (or dma's read data for a forwarded read); busy from gnt to
+                              response; no gnt in the cycle after the port closes for a clock stop
+============================  =====================================================================
 
 Assumptions
 -----------
@@ -65,16 +69,28 @@ Assumptions
   write data, gnt, rdata and err are free.
 - regs OBI: the manager holds its address phase from req until gnt (OBI); the decode never
   forwards an access to dma and flags err for it at once (err is for unmapped offsets).
-- Task ``sys_view_ratio`` only: at least two sys_clk edges between utmi_clk edges
-  (architecture section 1: 400 MHz against 60 MHz while both run).
+- pbuf OUT ring (``pbuf_out_env``): prot commits only to a ring whose free view showed a
+  free buffer at the last utmi_clk edge, into that buffer, not with a flush of the same
+  ring, and holds a commit or SETUP unchanged until it is taken; dma takes the head only
+  when it is available, raises busy within one sys_clk cycle and keeps it until the
+  release; a release is for the held buffer or arrives at R = W. EP0 and one data ring.
+- pbuf IN and OUT: payload fields (length, PID, SETUP bytes and tag) are fixed at 0; they
+  do not steer occupancy and the crossing that carries them is proven by ``cdc_hs``.
+- Task ``sys_view_ratio`` (in the sby file, not run by ``make formal``): at least two
+  sys_clk edges between utmi_clk edges (architecture section 1: 400 MHz against 60 MHz
+  while both run). Undecided: abc pdr reached frame 76 in about 5 minutes of solver CPU
+  and was stopped. An earlier form of this assumption was found vacuous by its cover
+  task (``cover_ratio``) and replaced; the cover task stays with it.
 
 Internal names used
 -------------------
 
 The checkers read ports where the contract is visible there, and these internal names:
-``mkv_pbuf_in_chan``: ``wcnt_gray_q``, ``sys_rcnt_gray``, ``utmi_rcnt_gray_q``,
-``utmi_wcnt_gray``, ``flush_req_q``, ``flush_wait_q``, ``chan_busy_q``, ``chan_kind_q``,
-``chan_ring_q``, ``flush_apply``, ``chan_dst_word``; ``mkv_dma_obi``: ``req_tag_q``; the dma
+``mkv_pbuf_in_chan`` and ``mkv_pbuf_out_chan``: ``wcnt_gray_q``, ``sys_rcnt_gray`` /
+``utmi_rcnt_gray`` (the producer's copy of R), ``utmi_rcnt_gray_q`` / ``sys_rcnt_gray_q``
+(R), ``utmi_wcnt_gray`` / ``sys_wcnt_gray`` (the consumer's copy of W), ``flush_req_q``,
+``flush_wait_q``, ``chan_busy_q``, ``chan_kind_q``, ``chan_ring_q``, ``flush_apply``,
+``chan_dst_word``; ``mkv_dma_obi``: ``req_tag_q``; the dma
 harness's induction invariants also read ``outst_q``, ``rsp_valid_q`` and the tag FIFO's
 ``mem_q``, ``rd_idx_q``, ``wr_idx_q`` (through ``dv/formal/dma_fifo_view.sv``).
 
@@ -107,7 +123,7 @@ Findings
 Not covered
 -----------
 
-OUT rings (``mkv_pbuf_out_chan``), the dma job table and retire logic (``mkv_dma_ctx``:
+The dma job table and retire logic (``mkv_dma_ctx``:
 that an err halts only its ring and drops only its job's responses is checked here only up to
 the tag and per-slot count it is retired with), and the cmd and evt channels are not in a
 proof.

@@ -1,7 +1,7 @@
 // Formal environment of mkv_pbuf_in_chan: assumptions from the contract of
 // architecture section 3 on the dma (producer) and prot (consumer) inputs.
 //   dma: a commit only for a ring whose space view shows a free buffer, into that buffer,
-//        never in the cycle it requests a flush of the same ring.
+//        never in the cycle it requests a flush of the same ring; payload fields fixed.
 //   prot: takes the head buffer only when it is ready, raises busy at most BusyLag utmi cycles
 //        after the cycle it takes it in until its release; a release is for the buffer it holds, or
 //        for one already flushed (the consumer holds nothing: R = W).
@@ -73,6 +73,10 @@ module pbuf_in_env
   always_comb begin
     if (utmi_rst_ni) begin
       assume (!dma_pbuf_in_commit_i.valid || dma_pbuf_in_commit_i.ring <= ring_idx_t'(NumIn));
+      // Payload fields are fixed: they do not steer occupancy, and the crossing that
+      // carries them is proven on its own (cdc_hs); this keeps the state small.
+      assume (dma_pbuf_in_commit_i.len == '0 && dma_pbuf_in_commit_i.pid == PidData0 &&
+              !dma_pbuf_in_commit_i.first);
       assume (!prot_pbuf_in_release_i.valid ||
               prot_pbuf_in_release_i.ring <= ring_idx_t'(NumIn));
     end

@@ -2,7 +2,7 @@
 // section 3 on the prot (producer) and dma (consumer) inputs.
 //   prot: a new commit only for a ring whose free view showed a free buffer at the last
 //        edge, into that buffer, never with a flush of the same ring; a commit or SETUP is
-//        held unchanged until the slot takes it.
+//        held unchanged until the slot takes it; payload (length, SETUP bytes) fixed.
 //   dma: takes the head buffer only when it is available, raises busy at most BusyLag sys
 //        cycles after the cycle it takes it in until its release; a release is for the
 //        buffer it holds, or arrives when the consumer holds nothing (R = W).
@@ -56,6 +56,11 @@ module pbuf_out_env
     if (rst_ni) begin
       assume (!commit_wait_q || prot_pbuf_out_commit_i == commit_q);
       assume (!setup_wait_q || prot_pbuf_setup_i == setup_q);
+      // Payload fields are fixed: they do not steer occupancy, and the crossing that
+      // carries them is proven on its own (cdc_hs); this keeps the state small.
+      assume (prot_pbuf_setup_i.data == '0 && prot_pbuf_setup_i.tag == '0);
+      assume (prot_pbuf_out_commit_i.len == '0 && prot_pbuf_out_commit_i.pid == PidData0 &&
+              !prot_pbuf_out_commit_i.first);
       assume (!prot_pbuf_out_commit_i.valid ||
               prot_pbuf_out_commit_i.ring <= ring_idx_t'(NumOut));
       assume (!dma_pbuf_out_release_i.valid ||

@@ -6,7 +6,8 @@ set -u -o pipefail
 out_dir=${1:?build dir}
 filter=${2:-.}
 jobs=${JOBS:-2}
-limit=${FORMAL_TIMEOUT:-600}
+cpu_limit=${FORMAL_CPU_LIMIT:-900}  # solver CPU seconds per process: the machine's load
+limit=${FORMAL_TIMEOUT:-3600}       # does not count; wall limit against a hang only
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 
@@ -24,9 +25,9 @@ mkdir -p "$out_dir"
 # xfail-<assertion> = known failure (doc/formal.rst, Findings): must fail on that assertion.
 tasks=(
   pbuf_in_occ:prove:prove pbuf_in_occ:sys_view:xfail-occ_sys_view
-  pbuf_in_occ:cover:cover pbuf_in_occ:cover_ratio:cover
+  pbuf_in_occ:cover:cover
   pbuf_out_occ:prove:prove pbuf_out_occ:free:xfail-occ_out_free pbuf_out_occ:cover:cover
-  cdc_hs:prove:prove pbuf_in_occ:sys_view_ratio:prove
+  cdc_hs:prove:prove
   cdc_hs:cover:cover dma_obi:prove:prove dma_obi:cover:cover
   regs_obi:prove:prove regs_obi:cover:cover
 )
@@ -35,11 +36,12 @@ run_one() {
   local sby=$1 task=$2 kind=$3
   local dir="$out_dir/${sby}_${task}" res line t0 t1 secs
   t0=$(date +%s.%N)
-  ( cd "$here" && timeout "$limit" sby -f "$sby.sby" -d "$dir" "$task" ) >"$dir.log" 2>&1
+  ( cd "$here" && ulimit -t "$cpu_limit" && timeout "$limit" sby -f "$sby.sby" -d "$dir" "$task" ) \
+    >"$dir.log" 2>&1
   local rc=$?
   t1=$(date +%s.%N)
   secs=$(awk -v a="$t0" -v b="$t1" 'BEGIN { printf "%.1f", b - a }')
-  if [ "$rc" = 124 ]; then
+  if [ "$rc" = 124 ] || grep -Eq "Killed|CPU time limit|returncode=-9|returncode=137|returncode=152|returncode=-24" "$dir.log"; then
     res="TIMEOUT"
   elif grep -q "DONE (PASS, rc=0)" "$dir.log"; then
     if [ "$kind" = prove ] && ! grep -Eq "successful proof by k-induction|\(abc pdr\) returned PASS" "$dir.log"; then
@@ -76,7 +78,7 @@ run_one() {
   echo "$line"
 }
 export -f run_one
-export out_dir here limit
+export out_dir here limit cpu_limit
 
 printf "%s\n" "${tasks[@]}" | grep -E "$filter" | tr ':' ' ' |
   xargs -P "$jobs" -n 3 bash -c 'run_one "$@"' _ >/dev/null
