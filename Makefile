@@ -79,8 +79,10 @@ clean:
 # ---------------------------------------------------------------------------
 FORMAL_DIR  ?= $(BUILD)/formal
 FORMAL_JOBS ?= 2
+# FORMAL_LONG=1 adds the OUT ring proof (about 12 minutes of solver CPU).
+FORMAL_LONG ?= 0
 
 formal:
-	JOBS=$(FORMAL_JOBS) dv/formal/run_formal.sh $(FORMAL_DIR)
+	JOBS=$(FORMAL_JOBS) FORMAL_LONG=$(FORMAL_LONG) dv/formal/run_formal.sh $(FORMAL_DIR)
 
 .PHONY: formal

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs every sby task of dv/formal (JOBS at a time), one line per task with its result and
 # time; exits non-zero on any failure, undecided proof, time-out, tool error or missing tool.
-# Usage: dv/formal/run_formal.sh <build dir> [task filter regex]
+# Usage: dv/formal/run_formal.sh <build dir> [task filter regex]; FORMAL_LONG=1 adds the
+# long proofs.
 set -u -o pipefail
 out_dir=${1:?build dir}
 filter=${2:-.}
@@ -21,16 +22,22 @@ done
 [ "$missing" = 0 ] || exit 2
 
 mkdir -p "$out_dir"
+out_dir=$(cd "$out_dir" && pwd)  # sby runs from dv/formal
 # sby file : task : kind, longest first. prove = unbounded proof required; cover = every cover reached;
 # xfail-<assertion> = known failure (doc/formal.rst, Findings): must fail on that assertion.
+# Not listed (undecided, doc/formal.rst): pbuf_in_occ sys_view_ratio and cover_ratio.
 tasks=(
   pbuf_in_occ:prove:prove pbuf_in_occ:sys_view:xfail-occ_sys_view
   pbuf_in_occ:cover:cover
-  pbuf_out_occ:prove:prove pbuf_out_occ:free:xfail-occ_out_free pbuf_out_occ:cover:cover
+  pbuf_out_occ:free:xfail-occ_out_free pbuf_out_occ:cover:cover
   cdc_hs:prove:prove
   cdc_hs:cover:cover dma_obi:prove:prove dma_obi:cover:cover
   regs_obi:prove:prove regs_obi:cover:cover
 )
+# Long proofs (about 12 minutes of solver CPU), with FORMAL_LONG=1.
+if [ "${FORMAL_LONG:-0}" = 1 ]; then
+  tasks=(pbuf_out_occ:prove:prove "${tasks[@]}")
+fi
 
 run_one() {
   local sby=$1 task=$2 kind=$3

@@ -112,9 +112,16 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   clear can be missed; a noise wake (K shorter than a resume) still reports HOST_RESUME.
 - wake_irq_o is a flop after the LineState synchronizer: it rises at the 3rd aon_clk edge in
   simulation, the 4th if the synchronizer resolves late (clk_req_o meets 3 edges either way).
-- A flush sets R := W and may change both Gray bits at once; this is safe only because the
-  producer ignores R until the flush ack has returned and the synchronized R equals W. This
-  is reasoned and simulated, not proven.
+- Ring occupancy crossing (`make formal`, doc/formal.rst): for IN rings the flush R := W
+  that changes both Gray bits is proven safe with free clocks and metastable
+  synchronizers; the same proof for OUT rings is undecided (abc pdr, 15 minutes of CPU).
+  Two releases of one ring inside one period of the other side's clock change both bits
+  of R between two samples, and the synchronizers may then read R + 3 for a cycle. OUT
+  rings (two dma releases within one utmi_clk cycle, about 6.7 sys_clk cycles; whether
+  the dma pipeline can do that is not checked): prot's free count reads 3, outside 0..2,
+  and prot answers as for 2 free (true: 2). IN rings (needs sys_clk slower than utmi_clk
+  or stopped): the sys side's W - R reads 3 and space.avail stays right. Both are known
+  failures in `make formal`.
 - Top-level model: it accepts a device NAK unless a buffer is provably free (steady NAKs are
   caught by the throughput test and transfer time-outs only); it tells a stale SETUP reply
   by the SETUP bytes, so two identical SETUPs back to back could confuse it; at full speed
