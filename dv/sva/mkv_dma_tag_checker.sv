@@ -1,7 +1,5 @@
-// Checker for mkv_dma_obi's tag FIFO and outstanding counts (architecture section 5): at
-// most four OBI transactions outstanding (the presented request included), each response
-// stage result carries the tag, err and data of its own transaction in grant order, and
-// each slot's outstanding count is exactly its transactions between issue and response.
+// Checker for mkv_dma_obi's tag FIFO (architecture section 5): <= 4 outstanding, response
+// stage results in grant order with their own tag, err and data, exact per-slot counts.
 // Immediate form under FORMAL (sby), concurrent SVA otherwise.
 module mkv_dma_tag_checker
   import mkv_pkg::*;

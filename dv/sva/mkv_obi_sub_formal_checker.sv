@@ -1,8 +1,6 @@
-// Checker for mkv_regs_obi (architecture section 7, OBI subordinate): one decode-stage
-// access and one rvalid per granted request, in order and within three cycles, err and
-// data from that access's decode, busy from grant to response, and no gnt in the cycle
-// after lpm_aon closes the port for a clock stop. Immediate form under FORMAL (sby),
-// concurrent SVA otherwise.
+// Checker for mkv_regs_obi (architecture section 7): one decode and one rvalid per grant,
+// in order and bounded, matching data and err, busy to the response, no gnt once closed.
+// Immediate form under FORMAL (sby), concurrent SVA otherwise.
 module mkv_obi_sub_formal_checker
   import mkv_pkg::*;
   import mkv_regs_pkg::*;

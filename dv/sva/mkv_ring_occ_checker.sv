@@ -1,8 +1,6 @@
-// Checker for the IN rings' Gray occupancy in mkv_pbuf_in_chan (architecture section 3):
-// W - R stays in {0,1,2} on both sides, the producer's space view never shows a buffer
-// the consumer still holds, a release at R = W does nothing, and the flush R := W (which
-// may change both Gray bits) happens only while the producer ignores R.
-// Immediate form under FORMAL (sby, every solver step), concurrent SVA otherwise.
+// Checker for IN ring occupancy in mkv_pbuf_in_chan (architecture section 3): W - R in
+// 0..2 on both sides, a safe space view, release at R = W a no-op, flush jump only while the
+// producer ignores R. Immediate form under FORMAL (sby), concurrent SVA otherwise.
 module mkv_ring_occ_checker
   import mkv_pkg::*;
 #(

@@ -1,8 +1,6 @@
-// Checker for the OUT rings' Gray occupancy in mkv_pbuf_out_chan (architecture section 3):
-// W - R stays in {0,1,2}, prot's free count never shows a buffer dma still holds, a
-// release at R = W does nothing, and a flush or SETUP R := W (which may change both Gray
-// bits) happens only while the producer ignores R; while it reads R, its W - R is 0..2
-// and not below the truth. Immediate form under FORMAL (sby), concurrent SVA otherwise.
+// Checker for OUT ring occupancy in mkv_pbuf_out_chan (architecture section 3): W - R in
+// 0..2 on both sides, a safe free count, release at R = W a no-op, flush or SETUP jump only
+// while the producer ignores R. Immediate form under FORMAL (sby), concurrent SVA otherwise.
 module mkv_ring_occ_out_checker
   import mkv_pkg::*;
 #(
