@@ -72,3 +72,17 @@ clean:
 
 .PHONY: all lint elab test sim synth clean FORCE $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) \
         $(addprefix run-,$(RUN_NAMES))
+
+# ---------------------------------------------------------------------------
+# formal: SymbiYosys proofs and covers of dv/formal, one line per task
+# (doc/formal.rst); fails on any failure, undecided proof, time-out or missing tool.
+# ---------------------------------------------------------------------------
+FORMAL_DIR  ?= $(BUILD)/formal
+FORMAL_JOBS ?= 2
+# FORMAL_LONG=1 adds the OUT ring proof (about 12 minutes of solver CPU).
+FORMAL_LONG ?= 0
+
+formal:
+	JOBS=$(FORMAL_JOBS) FORMAL_LONG=$(FORMAL_LONG) dv/formal/run_formal.sh $(FORMAL_DIR)
+
+.PHONY: formal
