@@ -215,12 +215,18 @@ module mkv_lpm_aon
   aon_state_e              state_d;
   logic                    line_not_j;
   logic                    line_armed_q;  // from suspend entry to the first line wake (DR-12)
+  logic                    line_armed_d;
+  logic                    line_irq_en_q;  // line_armed_q held one edge past a line wake
+  logic                    line_irq_en_d;
   logic                    line_wake;
   logic                    detach_wake;  // RUN = 0 while the PHY may be suspended
   logic       [TimerW-1:0] timer_q;  // aon cycles since suspend entry, saturating
   logic                    timer_run;
   logic                    timer_done;
-  logic                    rwake_spent_q;  // request served; ignored until it goes low
+  logic                    rwake_spent_q;  // request served; ignored until regs has cleared it
+  logic                    rwake_end_open_q;  // RWAKE_DONE or RESUMED_BY_HOST crossing to regs
+  logic                    rwake_end_acked;
+  logic                    rwake_end_waiting;  // in wake_pend_q, not yet crossing
   logic                    rwake_pending;
   logic                    rwake_grant;
   logic                    rwake_q;
@@ -295,13 +301,26 @@ module mkv_lpm_aon
     end
   end
 
+  always_comb begin
+    line_armed_d = line_armed_q;
+    if (state_q == AonActive && state_d == AonSuspendEntry) begin
+      line_armed_d = 1'b1;
+    end else if (line_wake || rwake_grant || detach_wake || state_d == AonActive) begin
+      line_armed_d = 1'b0;
+    end
+  end
+
+  // The enable of wake_irq_o's direct line term stays up on the edge where wake_irq_q
+  // rises, so the OR never sees one input fall while the other rises.
+  assign line_irq_en_d = line_armed_d | line_wake;
+
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      line_armed_q <= 1'b0;
-    end else if (state_q == AonActive && state_d == AonSuspendEntry) begin
-      line_armed_q <= 1'b1;
-    end else if (line_wake || rwake_grant || detach_wake || state_d == AonActive) begin
-      line_armed_q <= 1'b0;
+      line_armed_q  <= 1'b0;
+      line_irq_en_q <= 1'b0;
+    end else if (line_armed_d != line_armed_q || line_irq_en_d != line_irq_en_q) begin
+      line_armed_q  <= line_armed_d;
+      line_irq_en_q <= line_irq_en_d;
     end
   end
 
@@ -317,16 +336,6 @@ module mkv_lpm_aon
 
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      rwake_spent_q <= 1'b0;
-    end else if (rwake_grant || wake_evt.resumed_by_host) begin
-      rwake_spent_q <= 1'b1;
-    end else if (!rwake_req_sync && rwake_spent_q) begin
-      rwake_spent_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
-    if (!aon_rst_ni) begin
       rwake_q <= 1'b0;
     end else if (rwake_grant) begin
       rwake_q <= 1'b1;
@@ -335,7 +344,8 @@ module mkv_lpm_aon
     end
   end
 
-  // Wake interrupt: set from the synchronizer at the next edge, held until acknowledged.
+  // Wake interrupt, sticky half: set at the edge after the line wake, held until
+  // acknowledged. wake_irq_o also takes the line term directly (see Outputs).
   always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       wake_irq_q <= 1'b0;
@@ -375,6 +385,34 @@ module mkv_lpm_aon
       status_open_q <= 1'b0;
     end else if (status_open_d != status_open_q) begin
       status_open_q <= status_open_d;
+    end
+  end
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rwake_end_open_q <= 1'b0;
+    end else if (wake_src_accept && rwake_end_waiting) begin
+      rwake_end_open_q <= 1'b1;
+    end else if (rwake_end_acked) begin
+      rwake_end_open_q <= 1'b0;
+    end
+  end
+
+  // A served request stays spent until regs has cleared RWAKE_REQ: regs clears it on the
+  // sys edge that takes the RWAKE_DONE or RESUMED_BY_HOST word and toggles that word's ack
+  // on the same edge. Both cross by two flops; one aon edge after the ack is seen, the
+  // request synchronizer shows RWAKE_REQ as it was after the clear, late resolution
+  // included. A 1 written after the clear, however soon, is then a new request.
+  assign rwake_end_waiting = wake_pend_q.rwake_done | wake_pend_q.resumed_by_host;
+  assign rwake_end_acked   = rwake_end_open_q & wake_src_ready;
+
+  always_ff @(posedge aon_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      rwake_spent_q <= 1'b0;
+    end else if (rwake_grant || wake_evt.resumed_by_host) begin
+      rwake_spent_q <= 1'b1;
+    end else if (rwake_end_acked && !rwake_end_waiting && !wake_evt.rwake_done) begin
+      rwake_spent_q <= 1'b0;
     end
   end
 
@@ -444,8 +482,13 @@ module mkv_lpm_aon
   assign clk_req_o = clk_req_q | line_sync[1] | ~line_sync[0] | reg_req_sync | sys_busy_sync |
                      status_open_q | ~port_safe_q;
 
+  // wake_irq: the same line terms, ANDed with an enable that is stable around a wake, ORed
+  // with the sticky flop, so it rises on the same edge as clk_req_o. Every line term passes
+  // one gate more than the flops it meets, so an enable or sticky flop changing on the edge
+  // where the synchronizer changes reaches the gate first.
+  assign wake_irq_o = wake_irq_q | (line_irq_en_q & line_not_j);
+
   assign utmi_suspend_m_o = suspend_m_q;
-  assign wake_irq_o = wake_irq_q;
   assign aon_utmi_wake_o = wake_q;
   assign aon_utmi_rwake_o = rwake_q;
 
