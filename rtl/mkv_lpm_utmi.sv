@@ -2,6 +2,7 @@
 // (chirp), suspend detection, host resume and remote-wakeup K; drives the UTMI+ mode pins.
 module mkv_lpm_utmi
   import mkv_pkg::*;
+  import mkv_lpm_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -57,23 +58,6 @@ module mkv_lpm_utmi
   localparam logic [1:0] OpNormal = 2'b00;
   localparam logic [1:0] OpNonDriving = 2'b01;
   localparam logic [1:0] OpNoStuff = 2'b10;  // bit stuffing and NRZI off: chirp, resume K
-
-  typedef enum logic [3:0] {
-    LpmDetached,      // no pull-up, non-driving, until software sets run
-    LpmAttach,        // pull-up on, waiting for the line to leave SE0
-    LpmFs,            // full speed: SE0 -> reset, J idle -> suspend
-    LpmResetFs,       // reset detected, staying FS: wait for the end of SE0
-    LpmChirpK,        // device chirp K
-    LpmChirpHost,     // looking for host K-J pairs
-    LpmHs,            // high speed: idle -> revert to FS terminations
-    LpmHsRevert,      // FS terminations, sample the line: SE0 reset or J suspend
-    LpmSuspended,     // flagged to lpm_aon; utmi_clk stops once SuspendM falls
-    LpmWakeCheck,     // woken by lpm_aon: K resume, SE0 reset, or J back to suspend
-    LpmRwakeK,        // remote-wakeup K
-    LpmRwakeRelease,  // K off, OpMode 2 until TxValid has fallen
-    LpmResumeK,       // resume K (host, or host after our remote wakeup)
-    LpmResumeEop      // end of the resume K: HS on SE0, FS on J
-  } lpm_state_e;
 
   typedef struct packed {
     logic [1:0] xcvr_select;
