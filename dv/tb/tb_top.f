@@ -11,6 +11,7 @@ dv/sva/mkv_lpm_checker.sv
 dv/sva/mkv_utmi_checker.sv
 dv/sva/mkv_resp_time_checker.sv
 dv/sva/mkv_clk_activity_checker.sv
+dv/sva/mkv_cover_checker.sv
 dv/common/mkv_obi_if.sv
 dv/common/mkv_obi_pkg.sv
 dv/tb/mkv_utmi_if.sv
