@@ -1,8 +1,10 @@
 // OBI protocol checker for a manager port: address phase held from req until gnt,
 // rvalid only for granted requests, at most MaxOutstanding in flight, err only with
-// rvalid. A violation prints TEST FAILED and stops the run.
+// rvalid; with CheckStopped, no req while stopped_i (suspended with the clock stopped).
+// A violation prints TEST FAILED and stops the run.
 module mkv_obi_mgr_checker #(
-    parameter int unsigned MaxOutstanding = 4
+    parameter int unsigned MaxOutstanding = 4,
+    parameter bit          CheckStopped   = 1'b0
 ) (
     input logic        clk_i,
     /* verilator lint_off SYNCASYNCNET */  // async reset of the counter, also disable iff
@@ -16,7 +18,10 @@ module mkv_obi_mgr_checker #(
     input logic [31:0] wdata,
     input logic        rvalid,
     input logic [31:0] rdata,
-    input logic        err
+    input logic        err,
+    // The manager's clock is stopped while stopped_i: sampled on a free-running clock.
+    input logic        free_clk_i,
+    input logic        stopped_i
 );
 
   localparam int unsigned CountW = $clog2(MaxOutstanding + 2) + 1;
@@ -81,6 +86,27 @@ module mkv_obi_mgr_checker #(
   else begin
     $display("TEST FAILED: %m: OBI manager port: err without rvalid");
     $fatal(1, "OBI protocol");
+  end
+
+  // DR-7: no DMA request while the device is suspended and sys_clk is stopped; sampled on
+  // the free-running clock and checked at every req rise (an edge between two samples).
+  if (CheckStopped) begin : g_stopped
+    obi_mgr_no_req_stopped :
+    assert property (@(posedge free_clk_i) disable iff (!rst_ni) stopped_i |-> !req)
+    else begin
+      $display("TEST FAILED: %m: OBI manager: req while suspended with the clock stopped");
+      $fatal(1, "DMA request in suspend");
+    end
+
+    always @(posedge req) begin
+      if (rst_ni && stopped_i === 1'b1) begin
+        $display("TEST FAILED: %m: OBI manager: req rose while suspended with the clock stopped");
+        $fatal(1, "DMA request in suspend");
+      end
+    end
+
+    obi_mgr_stopped_seen :
+    cover property (@(posedge free_clk_i) disable iff (!rst_ni) stopped_i);
   end
 
 endmodule

@@ -27,4 +27,8 @@ interface mkv_irq_if (
   logic idle_window;
   longint unsigned idle_cycles;
   longint unsigned idle_low_cycles;
+  // Bench fault injection: hold the LineState synchronizer's first flops one extra aon_clk
+  // edge at the next line change (tb_top); done is set once it has been applied.
+  logic line_sync_late;
+  logic line_sync_late_done;
 endinterface

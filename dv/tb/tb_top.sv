@@ -149,6 +149,27 @@ module tb_top;
   initial irq_if.clk_window = 1'b0;
   assign irq_if.rwake_req = u_dut.u_usbdev.regs_lpm_rwake_req;
 
+  // Late-resolving synchronizer (test stimulus, no design change): when a test sets
+  // line_sync_late together with a LineState change, the wake detector's synchronizer input
+  // keeps the value its first flops hold until just after the next aon_clk edge, as a first
+  // stage that resolves to the old value at that edge would.
+  logic [1:0] line_meta_hold;
+  initial begin
+    irq_if.line_sync_late = 1'b0;
+    irq_if.line_sync_late_done = 1'b0;
+  end
+  always @(posedge irq_if.line_sync_late) begin
+    line_meta_hold = {
+      u_dut.u_usbdev.u_lpm_aon.g_line_sync[1].u_sync.meta_q,
+      u_dut.u_usbdev.u_lpm_aon.g_line_sync[0].u_sync.meta_q
+    };
+    force u_dut.u_usbdev.u_lpm_aon.utmi_line_state_i = line_meta_hold;
+    @(posedge aon_clk);
+    #1ns;
+    release u_dut.u_usbdev.u_lpm_aon.utmi_line_state_i;
+    irq_if.line_sync_late_done = 1'b1;
+  end
+
   // SOF idle: dma gate enable low, regs OBI front end idle (no req, no response pending)
   // and no regs status/event input (evt, done, err, setup, flush done, wake set).
   logic regs_quiet;
@@ -313,8 +334,10 @@ module tb_top;
   end
 
   // OBI protocol checkers on both ports of the block, each in its manager's clock.
+  // DMA port: also no req while SuspendM is low and clk_req/clk_ack are both low (DR-7).
   bind mkv_usbdev mkv_obi_mgr_checker #(
-      .MaxOutstanding(4)
+      .MaxOutstanding(4),
+      .CheckStopped  (1'b1)
   ) u_dma_obi_checker (
       .clk_i (sys_clk_i),
       .rst_ni(rst_ni),
@@ -326,7 +349,9 @@ module tb_top;
       .wdata (dma_wdata_o),
       .rvalid(dma_rvalid_i),
       .rdata (dma_rdata_i),
-      .err   (dma_err_i)
+      .err   (dma_err_i),
+      .free_clk_i(aon_clk_i),
+      .stopped_i(!utmi_suspend_m_o && !clk_req_o && !clk_ack_i)
   );
 
   mkv_obi_sub_checker #(

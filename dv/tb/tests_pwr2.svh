@@ -90,7 +90,6 @@
     endfunction
 
     virtual task body();
-      virtual mkv_obi_if dvif = env.mem.vif;
       bit [31:0] value;
       bytes_t in_src;
       longint unsigned out_addr;
@@ -98,9 +97,7 @@
       int unsigned out_len = $urandom_range(1200, 600);
       int unsigned in_done;
       int unsigned out_done;
-      int unsigned stopped_reqs = 0;
       int unsigned grants;
-      bit watch = 1'b0;
       realtime evt_seen;
       env.mem.lat_min = 20;
       env.mem.lat_max = 60;
@@ -111,20 +108,14 @@
       in_done  = env.fw.in_done_cnt[1];
       out_done = env.fw.out_done_cnt[1];
       if (env.mem.outstanding() != 0) tb_fail("bench: DMA responses owed before suspend");
-      // DMA OBI manager port checker: no req from the suspend evt to the wake.
-      fork
-        while (1) begin
-          @(posedge dvif.clk);
-          if (watch && dvif.req === 1'b1) stopped_reqs++;
-        end
-      join_none
+      // No req while suspended with the clock stopped: the bound OBI manager checker
+      // (u_dma_obi_checker, CheckStopped). From the suspend evt on: no grant (memory model).
       env.host.stop_sof();
       // The suspend evt sets STATUS.SUSPENDED in the same sys cycle as dma latches stop.
       do begin
         #1us;
         env.fw.read(RegStatus, value);
       end while (!value[StatusSuspended]);
-      watch = 1'b1;
       evt_seen = $realtime;
       grants = env.mem.grants;
       if (pvif.aon_state == mkv_lpm_pkg::AonSuspended) tb_fail("bench: already SUSPENDED");
@@ -147,15 +138,12 @@
       end
       wait_clocks_stopped(1ms, "after SuspendM fell");
       #(1us * $urandom_range(1500, 300));
-      if (stopped_reqs != 0 || env.mem.grants != grants) begin
-        tb_fail($sformatf(
-                "%0d DMA req cycles, %0d grants between suspend evt and wake",
-                stopped_reqs,
-                env.mem.grants - grants
-                ));
-      end
-      watch = 1'b0;
-      measure_int("dma_req_cycles_in_suspend", stopped_reqs, "count", "0 from suspend evt to wake");
+      if (uvif.suspend_m !== 1'b0 || pvif.clk_req !== 1'b0 || pvif.clk_ack !== 1'b0)
+        tb_fail("bench: not suspended with the clock stopped before the resume");
+      if (env.mem.grants != grants)
+        tb_fail($sformatf("%0d DMA grants between suspend evt and wake", env.mem.grants - grants));
+      measure_int("dma_grants_in_suspend", env.mem.grants - grants, "count",
+                  "0 from suspend evt to wake");
       host_resume_check();
       fork
         host_in(1, in_src, in_done);
@@ -258,6 +246,40 @@
       arm_out(1, 600, out_addr);
       host_out(1, out_addr, 600, out_done);
       env.in_xfer(1, $urandom_range(1500, 1), 1'b0, 2);
+      held_arm_during_drain();
+    endtask
+
+    // The held-arm path: an ARM written while the ring still drains an ABORT (reads
+    // outstanding at OBI read latency 300) is held, not refused, and runs once the drain and
+    // flush end; the host sees only the new transfer.
+    task held_arm_during_drain();
+      bytes_t old_src;
+      bytes_t new_src;
+      longint unsigned new_addr;
+      int unsigned new_len = $urandom_range(1400, 600);
+      int unsigned in_done = env.fw.in_done_cnt[1];
+      int unsigned owed;
+      longint unsigned deadline;
+      env.mem.lat_min = 300;
+      env.mem.lat_max = 300;
+      arm_in(1, 1500, old_src);
+      deadline = env.now() + 20 * CyclesPerUs;
+      while (env.mem.outstanding() == 0) begin
+        if (env.now() > deadline) tb_fail("bench: no DMA read outstanding after the IN arm");
+        env.fw.wait_sys(1);
+      end
+      env.fw.abort(1'b1, 1);
+      new_addr = env.alloc(new_len, 3);
+      new_src = env.fill_random(new_addr, new_len);
+      env.fw.arm(1'b1, 1, 32'(new_addr), new_len);
+      owed = env.mem.outstanding();
+      env.note($sformatf("ARM written after ABORT with %0d DMA reads still owed", owed));
+      if (owed == 0) tb_fail("bench: the abort had drained before the ARM landed");
+      check_xstat(1'b1, 1, 32'd1 << XstatBusy, 32'd1 << XstatArmErr, "for an ARM held during the drain");
+      measure_int("held_arm_reads_owed", owed, "count", "> 0: ARM written while the abort drains");
+      env.mem.lat_min = 2;
+      env.mem.lat_max = 20;
+      host_in(1, new_src, in_done);
     endtask
   endclass
 
@@ -660,10 +682,220 @@
     endtask
   endclass
 
+  // ------------------------------------------------------------------------
+  // Wake timing sweep (DR-12): in SUSPENDED the resume K reaches LineState at a swept phase
+  // after an aon_clk rising edge (1 ps to the period less 1 ps, both ends of the sampling
+  // window). clk_req_o and wake_irq_o must rise within 3 aon_clk edges of the K. With
+  // +sync_late=1 the bench holds the LineState synchronizer's first flops at their old value
+  // for one extra edge (a first stage resolving late: bench fault injection through
+  // tb_top's force, no design change); the requirement holds in that case too.
+  // ------------------------------------------------------------------------
+  class test_wake_sweep extends mkv_pwr2_test;
+    function new(mkv_env env);
+      super.new(env, "wake_sweep");
+    endfunction
+
+    virtual task body();
+      realtime aon_period = 2 * 15258.789ns;
+      realtime phases[$];
+      int unsigned phase_set = plusarg_int("phase_set", 0);
+      bit late = plusarg_int("sync_late", 0) != 0;
+      int unsigned worst_req = 0;
+      int unsigned worst_irq = 0;
+      realtime worst_irq_time = 0;
+      string line;
+      case (phase_set)
+        0: phases = '{1ps, 10ps, aon_period - 1ps, aon_period / 2};
+        default: phases = '{0ps, 1ns, aon_period - 10ps, aon_period - 1ns};
+      endcase
+      env.bring_up();
+      bulk_pair(1, 1, 512);
+      foreach (phases[p]) begin
+        int unsigned edges = 0;
+        int unsigned req_edges = 0;
+        int unsigned irq_edges = 0;
+        bit req_seen = 1'b0;
+        bit irq_seen = 1'b0;
+        bit stop_count = 1'b0;
+        realtime k_at;
+        realtime irq_at = 0;
+        enter_suspend();
+        #(1us * $urandom_range(300, 50));
+        @(posedge pvif.aon_clk);
+        #(phases[p]);
+        if (late) pvif.line_sync_late = 1'b1;
+        k_at = $realtime;
+        uvif.line_state = LsK;
+        fork
+          env.host.resume(resume_k_us());
+          begin
+            fork
+              while (!stop_count) begin
+                @(posedge pvif.aon_clk);
+                edges++;
+              end
+              begin
+                wait (pvif.clk_req === 1'b1);
+                req_edges = edges;
+                req_seen  = 1'b1;
+              end
+              begin
+                wait (pvif.wake_irq === 1'b1);
+                irq_edges = edges;
+                irq_at = $realtime;
+                irq_seen  = 1'b1;
+              end
+              begin
+                wait (edges > 40 || (req_seen && irq_seen));
+                stop_count = 1'b1;
+              end
+            join_any
+            wait (stop_count);
+            disable fork;
+          end
+        join
+        pvif.line_sync_late = 1'b0;
+        env.note($sformatf("K %0.3f ns after an aon_clk edge%s: clk_req after %0d edges, wake_irq after %0d (%0.2f us)",
+                           phases[p] / 1ns, late ? ", first stage late" : "", req_edges,
+                           irq_edges, (irq_at - k_at) / 1us));
+        if (!req_seen || !irq_seen)
+          tb_fail($sformatf("K at phase %0.3f ns: clk_req %b wake_irq %b", phases[p] / 1ns,
+                            req_seen, irq_seen));
+        if (late && !pvif.line_sync_late_done) tb_fail("bench: late synchronizer not injected");
+        pvif.line_sync_late_done = 1'b0;
+        if (req_edges > worst_req) worst_req = req_edges;
+        if (irq_edges > worst_irq) worst_irq = irq_edges;
+        if (irq_at - k_at > worst_irq_time) worst_irq_time = irq_at - k_at;
+        begin
+          bit [31:0] value;
+          env.fw.read(RegWakeStatus, value);
+          if (!value[WakeHostResume]) tb_fail($sformatf("WAKE_STATUS 0x%08x after the K", value));
+          env.fw.write(RegWakeStatus, value);
+          wait_wake_irq_low();
+        end
+        traffic_after(p);
+      end
+      measure_int(late ? "wake_sweep_late_sync_clk_req_aon_edges" : "wake_sweep_clk_req_aon_edges",
+                  worst_req, "cycles", "<= 3");
+      line = $sformatf("MEASURE %s %0d cycles (requirement: <= 3)",
+                       late ? "wake_sweep_late_sync_wake_irq_aon_edges" : "wake_sweep_wake_irq_aon_edges",
+                       worst_irq);
+      measures.push_back(line);
+      measure(late ? "wake_sweep_late_sync_wake_irq_us" : "wake_sweep_wake_irq_us",
+              worst_irq_time / 1us, "us", "<= 3 aon_clk cycles (91.55 us)");
+      if (worst_req > 3 || worst_irq > 3) begin
+        foreach (measures[i]) $display("%s", measures[i]);
+        tb_fail($sformatf("wake latency: clk_req %0d, wake_irq %0d aon_clk edges%s", worst_req,
+                          worst_irq, late ? " (first synchronizer stage late)" : ""));
+      end
+    endtask
+  endclass
+
+  // ------------------------------------------------------------------------
+  // Remote-wakeup request written again 0-3 aon_clk cycles after the device cleared the
+  // previous one (RWAKE_DONE): the new request must not be lost. It stays pending (RWAKE_REQ
+  // reads 1) and is taken at the next suspend: a device K after 5 ms of idle, RWAKE_DONE.
+  // ------------------------------------------------------------------------
+  class test_rwake_rerequest extends mkv_pwr2_test;
+    function new(mkv_env env);
+      super.new(env, "rwake_rerequest");
+    endfunction
+
+    // Suspend, the pending request's device K (USB 2.0 section 7.1.7.7: after 5 ms of idle,
+    // 1-15 ms long), the host's answering resume. With rewrite_aon >= 0 a second process
+    // writes RWAKE_REQ again that many aon_clk edges after the request level falls.
+    task wakeup_once(int rewrite_aon, output realtime rewrite_gap);
+      bit [31:0] value;
+      bit err;
+      realtime idle_start = $realtime;
+      realtime susp_at;
+      realtime clear_at = 0;
+      realtime set_at = 0;
+      int unsigned k_count = env.phy.dev_k_count;
+      bit rewrite_done = (rewrite_aon < 0);
+      enter_suspend();
+      susp_at = $realtime;
+      if (rewrite_aon >= 0) begin
+        fork
+          begin
+            wait (pvif.rwake_req === 1'b0);
+            clear_at = $realtime;
+            repeat (rewrite_aon) @(posedge pvif.aon_clk);
+            #(1ns * $urandom_range(20000));
+            env.fw.wake_access(RegRwakeReq, 1'b1, 32'd1, value, err);
+            if (err) tb_fail("RWAKE_REQ write: err");
+            wait (pvif.rwake_req === 1'b1);
+            set_at = $realtime;
+            rewrite_done = 1'b1;
+          end
+        join_none
+      end
+      while (!(uvif.tx_valid === 1'b1 && uvif.op_mode === 2'b10)) begin
+        if ($realtime - susp_at > 8ms)
+          tb_fail("remote-wakeup request pending, no device K 8 ms into suspend (request lost)");
+        #100ns;
+      end
+      if ($realtime - idle_start < 5ms) tb_fail("remote-wakeup K before 5 ms of idle");
+      env.phy.wait_cycles($urandom_range(300, 50) * CyclesPerUs);
+      env.host.resume(plusarg_int("rwake_host_k_us", 3000));
+      if (env.phy.dev_k_count != k_count + 1) tb_fail("no single device K");
+      wait (rewrite_done);
+      rewrite_gap = set_at - clear_at;
+      env.fw.read(RegWakeStatus, value);
+      if (!value[WakeRwakeDone]) tb_fail($sformatf("WAKE_STATUS 0x%08x after remote wakeup", value));
+      env.fw.write(RegWakeStatus, value);
+      wait_wake_irq_low();
+    endtask
+
+    virtual task body();
+      int unsigned first_delay = plusarg_int("first_delay", 0);
+      int unsigned delays = plusarg_int("delays", 2);
+      realtime gap;
+      realtime gap_min = 1s;
+      realtime gap_max = 0;
+      bit [31:0] value;
+      env.bring_up();
+      bulk_pair(1, 1, 512);
+      env.fw.read(RegCtrl, value);
+      env.fw.write(RegCtrl, value | (32'd1 << CtrlRwakeEn));
+      env.fw.write(RegRwakeReq, 32'd1);
+      for (int unsigned n = 0; n < delays; n++) begin
+        int unsigned d = first_delay + n;
+        wakeup_once(int'(d), gap);
+        if (gap < gap_min) gap_min = gap;
+        if (gap > gap_max) gap_max = gap;
+        env.note($sformatf("RWAKE_REQ written again %0.2f us (%0.2f aon_clk cycles) after its clear",
+                           gap / 1us, gap / 30517.578ns));
+        env.fw.read(RegRwakeReq, value);
+        if (!value[0])
+          tb_fail($sformatf("RWAKE_REQ written %0d aon_clk edges after its clear reads 0: request lost",
+                            d));
+        traffic_after(n);
+      end
+      // The last request is taken at the next suspend, then nothing is pending.
+      wakeup_once(-1, gap);
+      env.fw.read(RegRwakeReq, value);
+      if (value[0]) tb_fail("RWAKE_REQ still set after its wakeup");
+      measure("rwake_rerequest_gap_min_aon_cycles", gap_min / 30517.578ns, "cycles",
+              "request written again 0-3 aon_clk cycles after its clear is kept");
+      measure("rwake_rerequest_gap_max_aon_cycles", gap_max / 30517.578ns, "cycles",
+              "request written again 0-3 aon_clk cycles after its clear is kept");
+      traffic_after(delays);
+    endtask
+  endclass
+
   function automatic mkv_test create_pwr2_test(string name, mkv_env env);
     case (name)
       "dr7_arm_suspend_entry": begin
         test_dr7_arm_suspend_entry t = new(env);
+        return t;
+      end
+      "wake_sweep": begin
+        test_wake_sweep t = new(env);
+        return t;
+      end
+      "rwake_rerequest": begin
+        test_rwake_rerequest t = new(env);
         return t;
       end
       "dr10_reset_dma_gated": begin
