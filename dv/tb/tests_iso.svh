@@ -697,6 +697,294 @@
     endtask
   endclass
 
+  // ------------------------------------------------------------------------
+  // ------------------------------------------------------------------------
+  // Hi-bw iso framing sweep: at every microframe boundary one IN transaction (the "straddle")
+  // is placed against the host's nominal SOF slot S. Good SOF boundaries: the transaction
+  // ends 0-30 cycles before the SOF (offsets -75..-45, no SOF ever slides), or its token
+  // follows the SOF by 1-16 cycles. Lost SOF boundaries (four in a row, then a good one):
+  // the device predicts the microframe start at its nominal time, and the token starts at
+  // S-60..S+12, so the prediction lands on every cycle of the token, of the data packet and
+  // of the turnaround after it (a SOF sent with a bad CRC5 behind a token before S; a
+  // missing SOF for a token after S, which stands for a host clock ahead of the device's).
+  // Before it the host reads 0 to mult-1 packets of the microframe (a cut group). Host view
+  // (USB 2.0 section 5.9.2), microframes split at S: every microframe starts with the
+  // group's first packet (DATA2 at mult 3, DATA1 at mult 2) or a zero-length DATA0 and
+  // counts down; the data packets are the transfer's packets in memory order, with drops.
+  // ------------------------------------------------------------------------
+  class test_iso_frame_sweep extends mkv_iso_test;
+    typedef struct {
+      longint unsigned uf;  // host microframe: SOF slots started before the token
+      int unsigned point;
+      int offset;
+      int unsigned early;
+      bit lost;
+      bit straddle;
+      pid_e pid;
+      bytes_t data;
+    } pkt_t;
+    pkt_t pkts[$];
+    int unsigned mult;
+    int unsigned mps;
+    int unsigned ring = 2;
+    bit uf_done;  // DATA0 or a zero-length packet seen: the host reads no more this microframe
+    int unsigned uf_count;
+    longint unsigned uf_id;
+    int unsigned violations;
+    string first_violations[$];
+
+    function new(mkv_env env);
+      super.new(env, "iso_frame_sweep");
+    endfunction
+
+    function int plusarg_signed(string name, int dflt);
+      int value;
+      if ($value$plusargs({name, "=%d"}, value)) return value;
+      return dflt;
+    endfunction
+
+    function void violation(string msg);
+      violations++;
+      if (first_violations.size() < 6) first_violations.push_back(msg);
+      $display("[%0d] iso_frame_sweep: %s", env.now(), msg);
+    endfunction
+
+    // One IN transaction with the token gap_cycles after the call, in host microframe uf.
+    task read_in(int unsigned gap_cycles, longint unsigned uf, int unsigned point, int offset,
+                 int unsigned early, bit lost, bit straddle);
+      mkv_usb_txn t = new();
+      pkt_t p;
+      t.addr = env.host.addr;
+      t.ep = 4'(ring);
+      t.host_hs = HsNone;
+      env.host.gap_min = gap_cycles;
+      env.host.gap_max = gap_cycles;
+      env.host.txn_in(t);
+      env.host.gap_min = 12;
+      env.host.gap_max = 12;
+      p.uf = uf;
+      if (p.uf != uf_id) begin
+        uf_id = p.uf;
+        uf_count = 0;
+        uf_done = 1'b0;
+      end
+      p.point = point;
+      p.offset = offset;
+      p.early = early;
+      p.lost = lost;
+      p.straddle = straddle;
+      if (!t.rsp_got || !t.rsp_ok || !is_data_pid(t.rsp_pid)) begin
+        violation($sformatf("point %0d (offset %0d): IN answered %s", point, offset, t.str()));
+        if (straddle) env.note($sformatf("point %0d: no data answer", point));
+        uf_done = 1'b1;
+        return;
+      end
+      p.pid  = t.rsp_pid;
+      p.data = t.data;
+      pkts.push_back(p);
+      if (straddle)
+        env.note($sformatf("point %0d: token at slot %s%0d (%s, %0d read before): %s%s", point,
+                           offset > 0 ? "+" : "", offset, lost ? "SOF lost" : "good SOF", early,
+                           t.rsp_pid.name(), t.data.size() == 0 ? " zero-length" : ""));
+      uf_count++;
+      if (t.rsp_pid == PidData0 || t.data.size() < mps || uf_count >= mult) uf_done = 1'b1;
+    endtask
+
+    function int unsigned level(pid_e pid);
+      return pid == PidData2 ? 2 : (pid == PidData1 ? 1 : (pid == PidData0 ? 0 : 3));
+    endfunction
+
+    // Host-side verdict over every microframe, then memory order of the data packets.
+    function void check_all(bytes_t src);
+      int unsigned next_pkt = 0;
+      int unsigned npkts = src.size() / mps;
+      for (int unsigned i = 0; i < pkts.size(); i++) begin
+        bit first = (i == 0) || pkts[i].uf != pkts[i-1].uf;
+        bit zero = pkts[i].data.size() == 0;
+        string where = $sformatf(
+            "microframe %0d, point %0d (token at slot %0d, %0d read before, %s)",
+            pkts[i].uf,
+            pkts[i].point,
+            pkts[i].offset,
+            pkts[i].early,
+            pkts[i].lost ? "SOF lost" : "good SOF"
+        );
+        if (zero && pkts[i].pid != PidData0) violation($sformatf("%s: zero-length %s", where,
+                                                                 pkts[i].pid.name()));
+        if (first && !zero && level(pkts[i].pid) != mult - 1)
+          violation($sformatf("%s: microframe starts with %s, mult %0d (%s)", where,
+                              pkts[i].pid.name(), mult, pid_string(pkts[i].uf)));
+        if (!first && !zero && level(pkts[i].pid) + 1 != level(pkts[i-1].pid))
+          violation($sformatf("%s: %s after %s (%s)", where, pkts[i].pid.name(),
+                              pkts[i-1].pid.name(), pid_string(pkts[i].uf)));
+        if (zero) continue;
+        begin
+          int found = -1;
+          for (int unsigned j = next_pkt; j < npkts; j++) begin
+            bytes_t want;
+            for (int unsigned b = 0; b < mps; b++) want.push_back(src[j*mps+b]);
+            if (first_diff(pkts[i].data, want) < 0) begin
+              found = j;
+              break;
+            end
+          end
+          if (found < 0) begin
+            violation($sformatf("%s: data is not a later packet of the transfer", where));
+            continue;
+          end
+          if (level(pkts[i].pid) != mult - 1 - found % mult)
+            violation($sformatf("%s: %s on packet %0d (mult %0d)", where, pkts[i].pid.name(),
+                                found, mult));
+          if (!first && found != next_pkt)
+            violation($sformatf("%s: packet %0d follows packet %0d in one microframe", where,
+                                found, next_pkt - 1));
+          next_pkt = found + 1;
+        end
+      end
+    endfunction
+
+    function string pid_string(longint unsigned uf);
+      string seq = "";
+      foreach (pkts[i])
+      if (pkts[i].uf == uf)
+        seq = {
+          seq,
+          pkts[i].data.size() == 0 ? "z" : $sformatf("%0d", level(pkts[i].pid))
+        };
+      return seq;
+    endfunction
+
+    virtual task body();
+      int offset_lo = plusarg_signed("offset_lo", -60);
+      int offset_hi = plusarg_signed("offset_hi", 12);
+      bit lost_run = plusarg_int("lost_sof", 0) != 0;
+      int offsets[$];
+      bit losts[$];
+      int unsigned npkts;
+      int unsigned len;
+      longint unsigned addr;
+      bytes_t src;
+      mkv_iso_pipe pipe;
+      int unsigned placed = 0;
+      int unsigned skipped_points = 0;
+      int unsigned slid = 0;
+      mult = plusarg_int("mult", 3);
+      mps  = plusarg_int("mps", 16);
+      if (mult > 1 && !env.composite) tb_fail("hi-bw iso needs the composite configuration");
+      // Boundaries: one offset each; with lost SOFs four in a row, then a good one with the
+      // transaction well before it (the timer resyncs; no SOF slides).
+      if (!lost_run) begin
+        for (int off = -75; off <= -45; off++) begin
+          offsets.push_back(off);
+          losts.push_back(1'b0);
+        end
+        for (int off = 1; off <= offset_hi + 4; off++) begin
+          offsets.push_back(off);
+          losts.push_back(1'b0);
+        end
+      end else begin
+        int off = offset_lo;
+        int unsigned n = 0;
+        while (off <= offset_hi) begin
+          if (n % 5 == 4) begin
+            offsets.push_back(-75 + int'(n % 20));
+            losts.push_back(1'b0);
+          end else begin
+            offsets.push_back(off);
+            losts.push_back(1'b1);
+            off++;
+          end
+          n++;
+        end
+      end
+      env.mem.lat_min = 2;
+      env.mem.lat_max = 6;
+      env.mem.gnt_stall_pct = 5;
+      env.bring_up();
+      env.setup_iso_ring(1'b1, ring, mps, mult, pipe);
+      env.host.eof_guard_cycles = 0;  // the test places every token itself
+      env.wait_us(5);
+      npkts = (offsets.size() + 4) * 2 * mult;
+      len = npkts * mps;
+      addr = env.alloc(len);
+      src = env.fill_random(addr, len);
+      env.fw.arm(1'b1, ring, 32'(addr), len);
+      env.wait_us(10);
+      begin
+        longint unsigned slots = env.host.periodic_count;
+        while (env.host.periodic_count == slots) env.phy.wait_cycles(1);
+      end
+      uf_id = env.host.uframe_count;
+      foreach (offsets[i]) begin
+        int unsigned early = i % mult;
+        longint unsigned slot;
+        longint unsigned call_at;
+        longint unsigned this_uf = env.host.uframe_count;
+        longint unsigned slot_done = env.host.periodic_count;
+        int unsigned sofs_at = env.host.sof_count;
+        if (this_uf != uf_id) begin
+          uf_id = this_uf;
+          uf_count = 0;
+          uf_done = 1'b0;
+        end
+        // Reads at the start of the microframe up to `early` packets, 0.5 us apart.
+        while (env.now() < env.host.slot_cycle + 40) env.phy.wait_cycles(1);
+        while (!uf_done && uf_count < early)
+          read_in(30, this_uf, i, offsets[i], early, losts[i], 1'b0);
+        slot = env.host.next_sof;
+        if (offsets[i] <= 0) begin
+          // Token at S + offset: the last read of this microframe, made only while the host
+          // still wants packets in it; a lost SOF goes out with a bad CRC5 behind it.
+          if (losts[i]) env.host.lose_sofs(1, 1'b1);
+          call_at = longint'(slot) + offsets[i] - 1;
+          if (env.now() >= call_at) tb_fail($sformatf("bench: point %0d placed too late", i));
+          env.phy.wait_cycles(int'(call_at - env.now()));
+          if (uf_done || uf_count >= mult) begin
+            skipped_points++;
+          end else begin
+            read_in(1, this_uf, i, offsets[i], early, losts[i], 1'b1);
+            placed++;
+            if (!losts[i] && env.now() > slot) slid++;
+          end
+        end else if (losts[i]) begin
+          // Missing SOF: the token starts at S + offset, the first read of the next microframe.
+          env.host.lose_sofs(1, 1'b0);
+          call_at = longint'(slot) - 1;
+          if (env.now() >= call_at) tb_fail($sformatf("bench: point %0d placed too late", i));
+          env.phy.wait_cycles(int'(call_at - env.now()));
+          read_in(offsets[i] + 1, this_uf + 1, i, offsets[i], early, losts[i], 1'b1);
+          placed++;
+        end else begin
+          // Token `offset` cycles after the SOF leaves the bus: the first read of the next one.
+          while (env.host.sof_count == sofs_at) env.phy.wait_cycles(1);
+          read_in(offsets[i], this_uf + 1, i, offsets[i], early, losts[i], 1'b1);
+          placed++;
+        end
+        // Next iteration once the next slot is over (its SOF sent, the slot after it due).
+        while (env.host.periodic_count == slot_done) env.phy.wait_cycles(1);
+      end
+      repeat (2) wait_slot();
+      env.fw.abort(1'b1, ring);
+      env.wait_us(20);
+      $display("iso_frame_sweep: mult %0d, %s, %0d boundaries (%0d placed, %0d with the group done)",
+               mult, lost_run ? "4 of 5 SOFs lost" : "good SOFs", offsets.size(), placed,
+               skipped_points);
+      check_all(src);
+      measure_int("iso_frame_sweep_boundaries", offsets.size(), "count", "token start swept over slot offsets");
+      measure_int("iso_frame_sweep_placed", placed, "count", "none stated");
+      measure_int("iso_frame_sweep_good_sof_late", slid, "count",
+                  "none stated: good SOFs sent late behind a straddle");
+      measure_int("iso_frame_sweep_violations", violations, "count",
+                  "0: each microframe starts with its first packet or a zero-length DATA0");
+      if (placed < offsets.size() / 2) tb_fail($sformatf("bench: only %0d of %0d boundaries placed",
+                                                          placed, offsets.size()));
+      if (violations != 0) begin
+        foreach (measures[i]) $display("%s", measures[i]);
+        tb_fail($sformatf("%0d framing violations; first: %s", violations, first_violations[0]));
+      end
+    endtask
+  endclass
+
   function automatic mkv_test create_iso_test(string name, mkv_env env);
     case (name)
       "iso_hibw": begin
@@ -717,6 +1005,10 @@
       end
       "sof_ppm": begin
         test_sof_ppm t = new(env);
+        return t;
+      end
+      "iso_frame_sweep": begin
+        test_iso_frame_sweep t = new(env);
         return t;
       end
       default: return null;
