@@ -1131,6 +1131,85 @@ package mkv_tests_pkg;
   endclass
 
   // ------------------------------------------------------------------------
+  // Bulk both ways at once: 512-byte OUT and IN packets alternating on the bus, both rings'
+  // DMA sharing the OBI port at read latency 40 and 25 % gnt stall: no device NAK on either.
+  // ------------------------------------------------------------------------
+  class test_bulk_both_ways extends mkv_test;
+    function new(mkv_env env);
+      super.new(env, "bulk_both_ways");
+    endfunction
+
+    virtual task body();
+      int unsigned mps = 512;
+      int unsigned packets = 48;
+      int unsigned len = mps * packets;
+      int unsigned out_naks;
+      int unsigned in_naks;
+      int unsigned in_ring = last_ring(1'b1);
+      longint unsigned t0;
+      longint unsigned out_end = 0;
+      longint unsigned in_end = 0;
+      longint unsigned deadline;
+      longint unsigned out_addr;
+      longint unsigned in_addr;
+      bytes_t src;
+      bytes_t got;
+      real out_mbytes;
+      real in_mbytes;
+      env.mem.lat_min = 40;
+      env.mem.lat_max = 40;
+      env.mem.gnt_stall_pct = 25;
+      env.bring_up();
+      bulk_pair(in_ring, 1, mps);
+      env.host.gap_min = 2;
+      env.host.gap_max = 4;
+      out_addr = env.alloc(len);
+      in_addr = env.alloc(len);
+      src = env.fill_random(in_addr, len);
+      env.fw.arm(1'b0, 1, 32'(out_addr), len);
+      env.fw.arm(1'b1, in_ring, 32'(in_addr), len);
+      env.wait_us(10);  // IN buffers full before the host starts, as in the one-way run
+      env.out_pipe[1].queue_out(random_bytes(len), 1'b0);
+      env.in_pipe[in_ring].queue_in(len, 1'b0);
+      out_naks = env.out_pipe[1].naks;
+      in_naks = env.in_pipe[in_ring].naks;
+      t0 = env.now();
+      deadline = t0 + 10000 * CyclesPerUs;
+      // Strict alternation: one OUT transaction, one IN transaction.
+      while (env.out_pipe[1].busy() || env.in_pipe[in_ring].busy()) begin
+        if (env.now() > deadline) tb_fail("bulk both ways: not finished within 10 ms");
+        if (env.out_pipe[1].busy()) begin
+          env.out_pipe[1].step();
+          if (!env.out_pipe[1].busy()) out_end = env.now();
+        end
+        if (env.in_pipe[in_ring].busy()) begin
+          env.in_pipe[in_ring].step();
+          if (!env.in_pipe[in_ring].busy()) in_end = env.now();
+        end
+      end
+      out_naks = env.out_pipe[1].naks - out_naks;
+      in_naks = env.in_pipe[in_ring].naks - in_naks;
+      env.fw.wait_done(1'b0, 1, 1, 500);
+      env.fw.wait_done(1'b1, in_ring, 1, 500);
+      foreach (env.in_pipe[in_ring].in_data[i])
+      foreach (env.in_pipe[in_ring].in_data[i][k]) got.push_back(env.in_pipe[in_ring].in_data[i][k]);
+      if (first_diff(got, src) >= 0)
+        tb_fail($sformatf("bulk IN: host bytes differ from memory at %0d", first_diff(got, src)));
+      out_mbytes = real'(len) / (real'(out_end - t0) / 60.0);
+      in_mbytes  = real'(len) / (real'(in_end - t0) / 60.0);
+      measure_int("both_ways_bulk_out_device_naks", out_naks, "count", "0");
+      measure_int("both_ways_bulk_in_device_naks", in_naks, "count", "0");
+      measure("both_ways_bulk_out_mbytes_per_s", out_mbytes, "MB/s",
+              "no NAK at OBI latency 40, 25 % gnt stall, IN and OUT interleaved");
+      measure("both_ways_bulk_in_mbytes_per_s", in_mbytes, "MB/s",
+              "no NAK at OBI latency 40, 25 % gnt stall, IN and OUT interleaved");
+      if (out_naks != 0 || in_naks != 0) foreach (measures[i]) $display("%s", measures[i]);
+      if (out_naks != 0) tb_fail($sformatf("bulk OUT: %0d device NAKs", out_naks));
+      if (in_naks != 0) tb_fail($sformatf("bulk IN: %0d device NAKs", in_naks));
+    endtask
+  endclass
+
+  // ------------------------------------------------------------------------
   // Control transfers: SET_ADDRESS, control read and write, a SETUP on a stalled EP0 in the
   // middle of a control transfer, and a SETUP that abandons a data stage.
   // ------------------------------------------------------------------------
@@ -1889,6 +1968,10 @@ package mkv_tests_pkg;
       end
       "throughput": begin
         test_throughput t = new(env);
+        return t;
+      end
+      "bulk_both_ways": begin
+        test_bulk_both_ways t = new(env);
         return t;
       end
       "ctrl_xfer": begin
