@@ -974,8 +974,13 @@
   // checks every handshake and the final memory image.
   // +speed=fs: full speed, where a bus reset costs microseconds (at high speed the device
   // only looks for it after 3 ms of idle, USB 2.0 section 7.1.7.6, about 40 s of simulation);
-  // +resets=N phases end in a bus reset. At high speed without resets one iso IN and one iso
-  // OUT ring run beside the others (+iso=0 leaves them out).
+  // +resets=N phases end in a bus reset (at high speed after the 3 ms idle and the chirp of
+  // USB 2.0 section 7.1.7.6, so one is enough per run). At high speed one iso IN ring (mult
+  // 1-3 on composite) and one iso OUT ring run beside the others (+iso=0 leaves them out).
+  // +suspends=1: the last phase suspends the bus in the middle of the traffic and resumes. OBI
+  // latency and gnt stall change during each phase; each phase ends with software aborts of
+  // an IN and an OUT transfer. +resp_classes=1: every response-time answer class must have
+  // been seen (the environment's per-class count).
   // ------------------------------------------------------------------------
   class test_mixed_random extends test_random_traffic;
     bit hs;
@@ -1006,6 +1011,11 @@
     int unsigned iso_out_xfers;
     longint unsigned iso_in_bytes;
     longint unsigned iso_out_bytes;
+    int unsigned iso_mult_used[4];
+    int unsigned suspends_done;
+    int unsigned aborts_done;
+    int unsigned mem_changes;
+    bit phase_over;
 
     function new(mkv_env env);
       super.new(env, "mixed_random");
@@ -1043,8 +1053,12 @@
         // One iso ring per direction on an endpoint left over, sized to the RAM left.
         for (int unsigned n = 1; n <= env.num_in; n++) if (!listed(in_rings, n)) iso_in_ring = n;
         for (int unsigned n = 1; n <= env.num_out; n++) if (!listed(out_rings, n)) iso_out_ring = n;
-        env.setup_iso_ring(1'b1, iso_in_ring, pick_iso_mps(env.tx_words - env.tx_base_next), 1,
-                           iso_in_p);
+        begin
+          int unsigned mult = env.composite ? $urandom_range(3, 1) : 1;
+          env.setup_iso_ring(1'b1, iso_in_ring, pick_iso_mps(env.tx_words - env.tx_base_next),
+                             mult, iso_in_p);
+          iso_mult_used[mult]++;
+        end
         env.setup_iso_ring(1'b0, iso_out_ring, pick_iso_mps(env.rx_words - env.rx_base_next), 1,
                            iso_out_p);
         iso_in_p.active  = 1'b1;  // polled from the start: zero-length DATA0 until armed
@@ -1070,13 +1084,14 @@
     // DONE.
     task fw_iso_in(int unsigned count);
       iso_in_p.in_want = -1;
-      for (int unsigned k = 0; k < count; k++) begin
-        int unsigned len = $urandom_range(2 * iso_in_p.mps, 1);
+      for (int unsigned k = 0; k < count && !stop; k++) begin
+        int unsigned len = $urandom_range(2 * iso_in_p.mult * iso_in_p.mps, 1);
         longint unsigned addr = env.alloc(len, $urandom_range(3));
         int unsigned done = env.fw.in_done_cnt[iso_in_ring];
         void'(env.fill_random(addr, len));
         env.fw.arm(1'b1, iso_in_ring, 32'(addr), len);
-        env.fw.wait_done(1'b1, iso_in_ring, done + 1, 3000);
+        while (env.fw.in_done_cnt[iso_in_ring] == done && !stop) env.fw.wait_sys(32);
+        if (stop) return;
         iso_in_xfers++;
         iso_in_bytes += len;
         env.wait_us($urandom_range(300));  // underruns between transfers
@@ -1085,7 +1100,7 @@
 
     // Iso OUT: arm, then full packets and a short one, one per microframe; DONE on the short.
     task fw_iso_out(int unsigned count);
-      for (int unsigned k = 0; k < count; k++) begin
+      for (int unsigned k = 0; k < count && !stop; k++) begin
         int unsigned mps = iso_out_p.mps;
         int unsigned full = $urandom_range(2);
         int unsigned short_len = $urandom_range(mps - 1, 1);
@@ -1097,7 +1112,8 @@
         env.wait_us(2);
         repeat (full) iso_out_p.out_q.push_back(random_bytes(mps));
         iso_out_p.out_q.push_back(random_bytes(short_len));
-        env.fw.wait_done(1'b0, iso_out_ring, done + 1, 3000);
+        while (env.fw.out_done_cnt[iso_out_ring] == done && !stop) env.fw.wait_sys(32);
+        if (stop) return;
         iso_out_xfers++;
         iso_out_bytes += len;
       end
@@ -1339,6 +1355,12 @@
       stop = 1'b1;
       foreach (in_rings[i]) env.in_pipe[in_rings[i]].halted = 1'b1;
       foreach (out_rings[i]) env.out_pipe[out_rings[i]].halted = 1'b1;
+      if (iso_on) begin
+        iso_in_p.active = 1'b0;
+        iso_out_p.active = 1'b0;
+        iso_out_p.out_q.delete();
+        env.host.iso_pipes.delete();  // set up again in the next phase
+      end
       env.host.bus_reset(hs);
       env.fw.wait_bus_reset(resets + 1, 1000);
       env.wait_us(5);
@@ -1359,28 +1381,116 @@
       resets_done++;
     endtask
 
-    task phase(bit with_reset);
+    // OBI read latency and gnt stall changed every 20-80 us while the phase runs.
+    task mem_changer();
+      while (!phase_over) begin
+        for (int unsigned us = $urandom_range(80, 20); us > 0 && !phase_over; us--) env.wait_us(1);
+        env.mem.lat_max = $urandom_range(40, 1);
+        env.mem.gnt_stall_pct = $urandom_range(35);
+        mem_changes++;
+      end
+    endtask
+
+    // Bus suspend in the middle of the traffic: the host holds its bus (no SOF, no token)
+    // until the device has dropped SuspendM and its clock request (USB 2.0 section 7.1.7.6),
+    // then resumes (section 7.1.7.7, K shortened to 1 ms) and lets the traffic go on.
+    task suspend_mid_traffic();
+      realtime idle_start;
+      env.wait_us($urandom_range(hs ? 60 : 400, hs ? 10 : 50));
+      env.host.stop_sof();
+      env.host.bus.get(1);
+      idle_start = $realtime;
+      while (env.phy.vif.suspend_m !== 1'b0 || env.irq_vif.clk_req !== 1'b0) begin
+        if ($realtime - idle_start > 11ms) tb_fail("not suspended 11 ms into bus idle");
+        #1us;
+      end
+      if ($realtime - idle_start < 3ms) tb_fail("suspended before 3 ms of bus idle");
+      #(1us * $urandom_range(200, 20));
+      env.phy.host_line = HostK;
+      #1ms;
+      env.phy.host_line = HostSe0;
+      #1333ns;
+      env.phy.host_line = HostIdle;
+      env.phy.wait_cycles(10 * CyclesPerUs);
+      if (env.phy.vif.suspend_m !== 1'b1) tb_fail("SuspendM low after the resume");
+      env.host.next_sof = env.phy.cycle() + 10;
+      env.host.next_sof_t = $realtime + 10 * (1us / CyclesPerUs);
+      env.host.sof_on = 1'b1;
+      env.host.bus.put(1);
+      begin
+        bit [31:0] value;
+        env.fw.read(RegWakeStatus, value);
+        if (!value[WakeHostResume]) tb_fail($sformatf("WAKE_STATUS 0x%08x after resume", value));
+        env.fw.write(RegWakeStatus, value);
+      end
+      suspends_done++;
+    endtask
+
+    // Software abort of a transfer the host has not started: IN with its buffers committed,
+    // OUT waiting for data; both end ABORTED and the ring works on.
+    task abort_check();
+      bit [31:0] xstat;
+      if (in_rings.size() != 0) begin
+        int unsigned ring = in_rings[$urandom_range(in_rings.size()-1)];
+        int unsigned len = env.in_pipe[ring].mps * 3;
+        longint unsigned addr = env.alloc(len, $urandom_range(3));
+        void'(env.fill_random(addr, len));
+        env.fw.arm(1'b1, ring, 32'(addr), len);
+        env.wait_us($urandom_range(10, 1));
+        env.fw.abort(1'b1, ring);
+        do env.fw.read_xstat(1'b1, ring, xstat); while (xstat[XstatBusy]);
+        if (!xstat[XstatAborted]) tb_fail($sformatf("IN ring %0d XSTAT 0x%08x after ABORT", ring,
+                                                    xstat));
+        env.wait_us(10);
+        env.sb.clear_stale(1'b1, ring);
+        env.in_xfer(ring, $urandom_range(2 * env.in_pipe[ring].mps, 1), 1'b0, 1);
+        aborts_done++;
+      end
+      if (out_rings.size() != 0) begin
+        int unsigned ring = out_rings[$urandom_range(out_rings.size()-1)];
+        longint unsigned addr = env.alloc(600, 0);
+        env.fw.arm(1'b0, ring, 32'(addr), 600);
+        env.wait_us($urandom_range(10, 1));
+        env.fw.abort(1'b0, ring);
+        do env.fw.read_xstat(1'b0, ring, xstat); while (xstat[XstatBusy]);
+        if (!xstat[XstatAborted]) tb_fail($sformatf("OUT ring %0d XSTAT 0x%08x after ABORT", ring,
+                                                    xstat));
+        env.out_xfer(ring, $urandom_range(2 * env.out_pipe[ring].mps, 1), 1'b0, 2);
+        aborts_done++;
+      end
+    endtask
+
+    task phase(bit with_reset, bit with_suspend = 1'b0);
       stop = 1'b0;
       ctrl_stop = 1'b0;
       set_address(7'(1 + $urandom_range(126)));
       setup_mixed_rings(env.composite ? 3 : (iso_on ? 1 : 2));
+      phase_over = 1'b0;
       fork
-        mixed_traffic(hs ? 20000 : 40000);
+        mem_changer();
+      join_none
+      fork
+        mixed_traffic(hs ? 30000 : 40000);
         if (iso_on) fw_iso_in(2);
         if (iso_on) fw_iso_out(2);
         ctrl_traffic($urandom_range(4, 2));
+        if (with_suspend) suspend_mid_traffic();
         if (with_reset) begin
           env.wait_us($urandom_range(hs ? 40 : 400, hs ? 5 : 50));
           reset_mid_traffic();
         end
       join
+      if (!with_reset) abort_check();
+      phase_over = 1'b1;
+      env.mem.lat_max = 20;
     endtask
 
     virtual task body();
       int unsigned resets = plusarg_int("resets", 1);
       string speed;
+      int unsigned suspends = plusarg_int("suspends", 0);
       hs = !($value$plusargs("speed=%s", speed) && speed == "fs");
-      iso_on = hs && resets == 0 && plusarg_int("iso", 1) != 0;
+      iso_on = hs && plusarg_int("iso", 1) != 0;
       env.mem.lat_min = 1;
       env.mem.lat_max = $urandom_range(40, 4);
       env.mem.gnt_stall_pct = $urandom_range(35);
@@ -1391,8 +1501,9 @@
       fork
         ctrl_answer_loop();
       join_none
+      // Phases apart from the last end in a reset; the last one may suspend in the middle.
       for (int unsigned p = 0; p < resets; p++) phase(1'b1);
-      phase(1'b0);
+      phase(1'b0, suspends != 0);
       env.drain();
       $display("mixed_random: %s, OBI latency 1-%0d, gnt stall %0d%%, %0d phases, %0d bus resets",
                hs ? "high speed" : "full speed", env.mem.lat_max, env.mem.gnt_stall_pct,
@@ -1411,10 +1522,46 @@
                  iso_in_ring, iso_in_p.mps, iso_in_xfers, iso_in_bytes, iso_in_p.zlps);
         $display("mixed_random: iso OUT ring %0d MPS %0d: %0d transfers, %0d bytes", iso_out_ring,
                  iso_out_p.mps, iso_out_xfers, iso_out_bytes);
+        $display("mixed_random: iso IN mult used: 1 x%0d, 2 x%0d, 3 x%0d", iso_mult_used[1],
+                 iso_mult_used[2], iso_mult_used[3]);
       end else begin
-        $display("mixed_random: isochronous rings not exercised (full speed or bus resets)");
+        $display("mixed_random: isochronous rings not exercised (full speed)");
       end
+      $display("mixed_random: %0d suspends in traffic, %0d software aborts, %0d OBI latency/stall changes",
+               suspends_done, aborts_done, mem_changes);
+      if (suspends_done != (suspends != 0)) tb_fail("bench: suspend not done");
+      if (aborts_done == 0) tb_fail("bench: no software abort done");
+      if (plusarg_int("resp_classes", 0) != 0) check_resp_classes();
     endtask
+
+    // Every response-time answer class must have been seen at least once.
+    function void check_resp_classes();
+      string classes[$] = '{
+          "in_data",
+          "in_nak",
+          "in_stall",
+          "out_ack",
+          "out_nak",
+          "out_nyet",
+          "out_stall",
+          "ping_ack",
+          "ping_nak",
+          "setup_ack",
+          "iso_in_data",
+          "iso_in_zlp"
+      };
+`ifdef MKV_ENV_RESP_CLASSES
+      foreach (classes[i]) begin
+        int unsigned n = env.resp_class_count(classes[i]);
+        if (!hs && classes[i] inside {"out_nyet", "ping_ack", "ping_nak", "iso_in_data", "iso_in_zlp"})
+          continue;
+        if (n == 0) tb_fail($sformatf("response class %s never seen", classes[i]));
+      end
+`else
+      tb_fail($sformatf("response classes (%0d) not checked: env.resp_class_count is not in this bench",
+                        classes.size()));
+`endif
+    endfunction
   endclass
 
   function automatic mkv_test create_regs_test(string name, mkv_env env);
