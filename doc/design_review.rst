@@ -50,7 +50,7 @@ and a review of the RTL followed; their cases are in the second table.
      - high
      - dma reports quiescent as a level; firmware arms a ring in the window before lpm_aon acts; reads issue; the clock stops; responses lost.
      - dma latches stop on the suspend event, no picks until active, quiescent by handshake.
-     - dma/dr7_suspend_stop_*; tb/dr7_arm_suspend_entry (IN and OUT arms written between the suspend event and the clock stop: no DMA request until the host resume, then exact data); tb/suspend_activity, tb/fs_suspend
+     - dma/dr7_suspend_stop_*; tb/dr7_arm_suspend_entry (IN and OUT arms written between the suspend event and the clock stop: no DMA grant until the host resume, then exact data; the bound OBI manager checker fails any req while suspended with the clock stopped); tb/suspend_activity, tb/fs_suspend
    * - DR-8
      - medium
      - Address and ring enables in flight when a bus reset arrives are applied after prot's reset clear.
@@ -65,7 +65,7 @@ and a review of the RTL followed; their cases are in the second table.
      - medium
      - Idle device with the dma clock gated; a bus reset needs dma to abort and flush; no gate term is true; deadlock.
      - Gate enable from ungated state including pending evt words, abort and stop.
-     - dma/dr10_idle_evt_*; tb/dr10_reset_dma_gated (dma gate off for the whole reset SE0, jobs end ABORTED, EP0 and an arm written right after the reset work)
+     - dma/dr10_idle_evt_*; tb/dr10_reset_dma_gated (dma gate off for the whole reset SE0, jobs end ABORTED, EP0 and an arm written right after the reset work; an ARM written while an ABORT still has reads owed is held and runs)
    * - DR-11
      - medium
      - OUT: req for word 0 at cycle n, aligned data ready at n+2; a gnt at n writes garbage.
@@ -75,7 +75,7 @@ and a review of the RTL followed; their cases are in the second table.
      - medium
      - K arrives just after clk_req drops; detector armed only in SUSPENDED; clk_req rises at the 4th edge; K during entry not seen.
      - Detector armed from the start of suspend entry; any non-J aborts entry; outputs from the synchronizer through glitch-free logic.
-     - tb/wake_latency (K in SUSPENDED and during SUSPEND_ENTRY; worst 3 aon_clk edges)
+     - tb/wake_latency (K in SUSPENDED and during SUSPEND_ENTRY; worst 3 aon_clk edges); tb/wake_sweep_* (K phase swept over the aon_clk period, late first synchronizer stage)
    * - DR-13
      - medium
      - Timeout counter spans the bus gap plus PHY delays; subtracting them gives a bus timeout of 640 bit times; a legal late ACK is missed.
@@ -141,7 +141,7 @@ R-7). Each was run as a directed test; the design was fixed where it failed.
      - medium
      - Hi-bw iso, mult 3: the host reads DATA2 of a group and stops for the microframe; the next microframe sends DATA1, DATA0, which the host takes as a complete short microframe; later groups go out a microframe late.
      - First-of-group bit in the IN commit; an iso ring that has sent nothing in the microframe releases unsent every head buffer that is not first-of-group and flags underrun.
-     - tb/iso_mid_group, tb/iso_mid_group_nodelay (composite); dma/iso_hibw_pid (first bit)
+     - tb/iso_mid_group, tb/iso_mid_group_nodelay, tb/iso_frame_sweep_* (composite); dma/iso_hibw_pid (first bit)
    * - R-5
      - low
      - With clocks off by up to 1,000 ppm, a missed-SOF timer that fires at the nominal time counts a late SOF again; one that waits a margin instead starts the microframe after the host's first iso token (found by tb/iso_hibw), and FRAME ignored predicted microframes (found by tb/dr17_lost_sof).

@@ -32,7 +32,8 @@ mkv_utmi_checker                    DataOut stable while TxValid and not TxReady
                                     during RxActive; legal OpMode/XcvrSelect
 mkv_resp_time_checker               PID on TxValid within 8 utmi_clk of RxActive falling
 mkv_obi_mgr_checker / _sub_checker  address phase held to gnt; responses only for granted
-                                    requests; outstanding limit
+                                    requests; outstanding limit; DMA port: no req while
+                                    SuspendM, clk_req and clk_ack are low (DR-7)
 mkv_pbuf_checker                    W - R in {0,1,2}; one Gray step; handshake words stable;
                                     commit only to a free buffer; flush only when not busy
 mkv_dma_checker                     one job per ring; <= 4 outstanding; tag FIFO bounds
@@ -49,7 +50,8 @@ Requirements to tests
 requirement                                    tests
 =============================================  ==========================================
 response time <= 8 utmi_clk                    every tb test (MEASURE worst_response_cycles)
-bulk back-to-back, latency 40, 25 % stall      tb/throughput (device NAKs, MB/s)
+bulk back-to-back, latency 40, 25 % stall      tb/throughput (device NAKs, MB/s); tb/bulk_both_ways
+                                               (OUT and IN interleaved, MB/s each way)
 lengths 0, 1, MPS-1, MPS, MPS+1, multi; 0-3    tb/bulk_lengths_*, dma/in_lengths, out_lengths
 IN NAK while status crosses, retry served      tb/in_nak_crossing
 OUT retransmit with a stale toggle             tb/out_lost_ack
@@ -59,14 +61,21 @@ host resume and rwake in one aon_clk cycle     tb/rwake_race
 SETUP on a stalled EP0 mid-transfer            tb/ctrl_xfer, tb/setup_in_data_stage
 enumeration from a descriptor table            tb/enumeration (dv/tests/cases/descriptors_*.txt)
 hi-bw iso IN, mult 3, MPS 1024, bulk busy      tb/iso_hibw (composite)
+hi-bw iso framing at microframe boundaries     tb/iso_frame_sweep_* (mult 1-3, good and
+                                               lost SOFs, token swept over the boundary)
 suspend: no non-aon clock edge over 10 ms      tb/suspend_activity (MEASURE)
 SOF-only HS idle: enables low >= 90 %          tb/sof_idle_enables (MEASURE)
 wake latency <= 3 aon_clk                      tb/wake_latency (MEASURE, K in SUSPENDED
-                                               and during suspend entry)
+                                               and during suspend entry); tb/wake_sweep_*
+                                               (K phase swept over the aon_clk period,
+                                               first synchronizer stage resolving late)
+remote-wakeup request rewritten at its clear   tb/rwake_rerequest_* (0-3 aon_clk cycles)
 C header against the RTL                       tb/regs_header (header through DPI-C)
 bad input: CRC, PID, RxError, babble, address  tb/bad_input, pkt/rx_*
 mixed constrained random                       tb/mixed_random_* (bulk, interrupt, EP0
-                                               control, iso at HS; errors, resets)
+                                               control, iso IN mult 1-3 and iso OUT at HS;
+                                               OBI err, latency and stall changes, HS and
+                                               FS resets, suspend in traffic, aborts)
 full speed                                     tb/fs_smoke, tb/mixed_random (FS seeds),
                                                pkt/rx_data_fs, tx_data_fs, txrx_fs
 design-review findings                         doc/design_review.rst
@@ -103,6 +112,7 @@ dma: unaligned start/end 0-3, ZLP owed, overrun             dma/in_lengths, out_
 flush: buffer awaiting ACK, ZLP after flush                 tb/dr1_*, dr5_*, pbuf/flush_*
 bus reset: idle, under traffic, during err, gated dma       tb/reset_traffic, reset_during_err,
                                                             dr8_*, dr10_reset_dma_gated
+ARM held while an abort drains (R-6)                        tb/dr10_reset_dma_gated, setup_in_data_stage
 cmd: all slots dirty, stale epoch, stale SETUP tag          pbuf/cmd_burst_dr2_*, cmd_epoch_*,
                                                             tb/dr2_cfg_burst, dr8_reset_inflight
 configuration refusal: region, hi-bw iso                    tb/dr9_cfg_refusal

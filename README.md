@@ -58,6 +58,8 @@ Figures from `make test` (Verilator 5.052, fixed seeds), both configurations unl
 | device NAKs, 64 back-to-back 512-byte bulk OUT packets, OBI read latency 40, gnt stalled 25 % | 0 | 0 | `make test` (tb_top_*/throughput) |
 | device NAKs, 64 back-to-back 512-byte bulk IN packets, same memory | 0 | 0 | `make test` (tb_top_*/throughput) |
 | bus-side bulk throughput, same runs | none stated | OUT 51.7 MB/s, IN 51.9-52.0 MB/s | `make test` (tb_top_*/throughput) |
+| device NAKs, 48 512-byte bulk OUT and 48 IN packets interleaved on the bus, same memory | 0 | 0 both ways | `make test` (tb_top_*/bulk_both_ways) |
+| bus-side bulk throughput each way, same run | none stated | OUT 26.6 MB/s, IN 26.3 MB/s (53 MB/s together) | `make test` (tb_top_*/bulk_both_ways) |
 | DMA words per sys_clk cycle, 512-byte jobs, latency 40, 25 % stall | budget about 4/(L+2) = 0.095 | IN 0.0933, OUT 0.0948 | `make test` (tb_dma_*/throughput_*) |
 | turnaround timeout, PhyDelayCycles = 13 | HS 102 + 13, FS 90 + 13 | 115, 103 cycles | `make test` (tb_pkt/timer_*) |
 | non-aon clock edges over 10 ms of suspend (utmi_clk, sys_clk, every gated clock) | 0 | 0 | `make test` (tb_top_*/suspend_activity) |
@@ -99,6 +101,9 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   the bus reset that follows RUN = 1, so an arm written while detached waits for it.
 - Hi-bw iso: a predicted microframe start landing exactly on an IN token's last byte can
   still send a buffer that is not first-of-group (needs a lost SOF and exact timing).
+  tb/iso_frame_sweep_m3_lost fails on it (known failure): the token of DATA2 starts at the
+  slot of a lost SOF, the device counts that packet in the new microframe, and the host's
+  next microframe starts with DATA1 of the cut group.
 - SOF timer: after four predicted microframes in a row the numbers hold until a good SOF;
   five or more lost SOFs in a row leave FRAME behind until the next SOF.
 - dma job table: the control fields of a job slot are not reset (masked by the slot's
@@ -107,8 +112,12 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   (the bench's memory never answers without a request).
 - lpm_aon: a remote-wakeup request written again within about two aon_clk cycles of its
   clear can be missed; a noise wake (K shorter than a resume) still reports HOST_RESUME.
+  tb/rwake_rerequest_0_1 fails on it (known failure): written 0.5 aon_clk cycles after the
+  clear, RWAKE_REQ reads 1 but no device K comes at the next suspend.
 - wake_irq_o is a flop after the LineState synchronizer: it rises at the 3rd aon_clk edge in
   simulation, the 4th if the synchronizer resolves late (clk_req_o meets 3 edges either way).
+  tb/wake_sweep_late and wake_sweep_late_window fail on it (known failures): with the first
+  stage held one edge by the bench, wake_irq_o rises at the 4th edge for every K phase.
 - A flush sets R := W and may change both Gray bits at once; this is safe only because the
   producer ignores R until the flush ack has returned and the synchronized R equals W. This
   is reasoned and simulated, not proven.
@@ -119,9 +128,12 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   matching handshake, so mixed_random answers SETUPs from its own loop and waits before
   checking an OBI err; the iso OUT model learns which packets were taken only at DONE;
   bytes done are not checked for an iso IN transfer with dropped packets.
-- mixed_random: no bus resets at high speed (a HS reset needs 3 ms of idle first), iso only
-  at high speed and at mult 1 (hi-bw iso is in iso_hibw and dr9_cfg_refusal).
-- dr7_arm_suspend_entry checks "no DMA request in suspend" with a monitor in the test, not
-  a bound checker; dr10_reset_dma_gated cannot force the held-arm path (an idle device has
-  little to drain).
+- mixed_random: iso only at high speed, hi-bw iso only on composite; one HS bus reset and
+  one suspend per seed at most (each costs over 3 ms of bus idle); software aborts only of
+  transfers the host has not started. The +resp_classes=1 lines fail (known failures)
+  until the environment counts device answers per response-time class
+  (env.resp_class_count, compiled with MKV_ENV_RESP_CLASSES); the class names in
+  tests_regs.svh are to be matched to it.
+- The DR-7 checker (no DMA req while suspended with the clock stopped) has not been shown
+  to fire on a planted fault.
 - sof_ppm: the 1 ps time step gives +1002 and -1038 ppm for the two runs.
