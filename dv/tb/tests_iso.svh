@@ -782,10 +782,13 @@
       p.pid  = t.rsp_pid;
       p.data = t.data;
       pkts.push_back(p);
-      if (straddle)
+      if (straddle) begin
+        string sign = offset > 0 ? "+" : "";  // strings: no padding of the shorter literal
+        string zero = t.data.size() == 0 ? " zero-length" : "";
+        string sof = lost ? "SOF lost" : "good SOF";
         env.note($sformatf("point %0d: token at slot %s%0d (%s, %0d read before): %s%s", point,
-                           offset > 0 ? "+" : "", offset, lost ? "SOF lost" : "good SOF", early,
-                           t.rsp_pid.name(), t.data.size() == 0 ? " zero-length" : ""));
+                           sign, offset, sof, early, t.rsp_pid.name(), zero));
+      end
       uf_count++;
       if (t.rsp_pid == PidData0 || t.data.size() < mps || uf_count >= mult) uf_done = 1'b1;
     endtask
@@ -966,9 +969,11 @@
       repeat (2) wait_slot();
       env.fw.abort(1'b1, ring);
       env.wait_us(20);
-      $display("iso_frame_sweep: mult %0d, %s, %0d boundaries (%0d placed, %0d with the group done)",
-               mult, lost_run ? "4 of 5 SOFs lost" : "good SOFs", offsets.size(), placed,
-               skipped_points);
+      begin
+        string sofs = lost_run ? "4 of 5 SOFs lost" : "good SOFs";
+        $display("iso_frame_sweep: mult %0d, %s, %0d boundaries (%0d placed, %0d with the group done)",
+                 mult, sofs, offsets.size(), placed, skipped_points);
+      end
       check_all(src);
       measure_int("iso_frame_sweep_boundaries", offsets.size(), "count", "token start swept over slot offsets");
       measure_int("iso_frame_sweep_placed", placed, "count", "none stated");

@@ -755,9 +755,11 @@
           end
         join
         pvif.line_sync_late = 1'b0;
-        env.note($sformatf("K %0.3f ns after an aon_clk edge%s: clk_req after %0d edges, wake_irq after %0d (%0.2f us)",
-                           phases[p] / 1ns, late ? ", first stage late" : "", req_edges,
-                           irq_edges, (irq_at - k_at) / 1us));
+        begin
+          string how = late ? ", first stage late" : "";  // a string: no padding of the literal
+          env.note($sformatf("K %0.3f ns after an aon_clk edge%s: clk_req after %0d edges, wake_irq after %0d (%0.2f us)",
+                             phases[p] / 1ns, how, req_edges, irq_edges, (irq_at - k_at) / 1us));
+        end
         if (!req_seen || !irq_seen)
           tb_fail($sformatf("K at phase %0.3f ns: clk_req %b wake_irq %b", phases[p] / 1ns,
                             req_seen, irq_seen));
@@ -777,9 +779,11 @@
       end
       measure_int(late ? "wake_sweep_late_sync_clk_req_aon_edges" : "wake_sweep_clk_req_aon_edges",
                   worst_req, "cycles", "<= 3");
-      line = $sformatf("MEASURE %s %0d cycles (requirement: <= 3)",
-                       late ? "wake_sweep_late_sync_wake_irq_aon_edges" : "wake_sweep_wake_irq_aon_edges",
-                       worst_irq);
+      begin
+        string what = "wake_sweep_wake_irq_aon_edges";
+        if (late) what = "wake_sweep_late_sync_wake_irq_aon_edges";
+        line = $sformatf("MEASURE %s %0d cycles (requirement: <= 3)", what, worst_irq);
+      end
       measures.push_back(line);
       measure(late ? "wake_sweep_late_sync_wake_irq_us" : "wake_sweep_wake_irq_us",
               worst_irq_time / 1us, "us", "<= 3 aon_clk cycles (91.55 us)");

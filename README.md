@@ -101,9 +101,13 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   the bus reset that follows RUN = 1, so an arm written while detached waits for it.
 - Hi-bw iso: a predicted microframe start landing exactly on an IN token's last byte can
   still send a buffer that is not first-of-group (needs a lost SOF and exact timing).
-  tb/iso_frame_sweep_m3_lost fails on it (known failure): the token of DATA2 starts at the
-  slot of a lost SOF, the device counts that packet in the new microframe, and the host's
-  next microframe starts with DATA1 of the cut group.
+  tb/iso_frame_sweep_m3_lost and _m2_lost fail on it (known failures): with the token
+  within about 5 cycles of the predicted start, the packet is counted in the other
+  microframe than the one its token belongs to from the host's side, and a host microframe
+  starts with DATA1 (mult 3) or DATA0 (mult 2) of a cut group. The sweep's host-side check
+  and the model both split microframes at the host's slot; inside that window the device
+  cannot know the host's slot to the cycle, so part of these cases may need a tolerance
+  rule rather than a design fix.
 - SOF timer: after four predicted microframes in a row the numbers hold until a good SOF;
   five or more lost SOFs in a row leave FRAME behind until the next SOF.
 - dma job table: the control fields of a job slot are not reset (masked by the slot's
