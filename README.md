@@ -89,7 +89,10 @@ Features not yet built or not yet measured, and weaknesses found and left open:
 - Run time: `make lint test elab` took 15.3 minutes on 8 cores (179 CPU minutes of
   simulation, measured with `.ci/run` on a clean clone); the power, iso and enumeration
   tests simulate 3-10 ms each (1-3 minutes of wall time), so a 2-core machine needs an
-  estimated 90-95 minutes; both are over the 10-minute aim.
+  estimated 90-95 minutes; both are over the 10-minute aim. The framing sweep, wake sweep,
+  remote-wakeup rerequest, bulk both ways and new mixed_random lines add about 45 CPU
+  minutes on composite and 20 on single-function (Verilator's cpu figures per run; the
+  remote-wakeup and wake sweeps simulate 20-36 ms each).
 - pkt_tx needs TxReady low on the first TxValid cycle (the PHY's SYNC time, UTMI+ transmit
   timing); a PHY that asserts TxReady at once would get a wrong first payload byte.
 - SET_ADDRESS: firmware must write DEV_ADDR before acknowledging the SETUP; otherwise the
