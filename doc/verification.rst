@@ -75,11 +75,9 @@ design-review findings                         doc/design_review.rst
 Cover points
 ------------
 
-The plan's cover points and the tests written to reach them. Coverage collection
-(``make coverage``, with the line and branch figures) is not built yet: the table says
-which test drives each point, not a measured hit count. The bound checkers also carry
-``cover property`` statements (lpm: K during entry, rwake, access wake, detach, port
-close).
+The plan's cover points and the tests written to reach them. The table says which test
+drives each point; the measured hit counts are those of the bound checkers' ``cover
+property`` statements, listed by ``make coverage`` (Coverage, below).
 
 ==========================================================  ======================================
 cover point                                                 tests
@@ -116,4 +114,49 @@ reset after HS idle, detach in suspend                      reset_from_suspend, 
 registers: every register, W1C, unmapped err                tb/regs_header
 ==========================================================  ======================================
 
-Not yet in the plan's runs: coverage collection, formal     proofs and mutation runs.
+Coverage
+--------
+
+``make test`` builds each bench once per configuration with ``--coverage-line
+--coverage-user`` (assertions stay on; the same binaries are the test run), and every test
+writes its coverage data beside its log. ``make coverage`` merges the data of that run,
+every list of both configurations (``verilator_coverage --write``), turns it into lcov
+records (``--write-info``) and reports with ``dv/coverage_report.py`` into
+``build/coverage/report.txt``; ``holes.txt`` there lists every uncovered range.
+
+What is counted (Verilator 5.052):
+
+- line: an lcov ``DA`` record, a source line inside the statements of a Verilator line or
+  branch point (a procedural block, an if or else arm, a case item); hit when a point that
+  spans it counted at least once. A continuous assignment without ``?:`` has no point.
+- branch: an lcov ``BRDA`` record, one arm of a decision that Verilator records with both
+  arms on the decision's line: the if and the else arm of an ``if`` (an absent else is an
+  arm of its own), the two arms of ``?:`` (``cond_then``, ``cond_else``). In an
+  ``if``/``else if`` chain the first condition's true arm is a line point only, and case
+  items are line points only: they count as lines, not as branches.
+- Only files under ``rtl/`` count. Test code, models, checkers and assertions are not
+  instrumented (``coverage_off`` in ``dv/coverage.vlt``); cover properties are user points
+  and counted apart. Instances of one module count once (Verilator merges their points).
+
+================  ==============================================================
+unit              RTL files
+================  ==============================================================
+pkt               mkv_pkt_rx, mkv_pkt_tx, mkv_crc_pkg
+prot              mkv_prot*
+pbuf              mkv_pbuf*, mkv_ram_1r1w
+dma               mkv_dma*
+lpm               mkv_lpm*
+regs              mkv_regs*
+wrappers          mkv_usbdev, _composite, _single, mkv_pkg, mkv_sync, mkv_cdc_hs,
+                  mkv_rst_sync, mkv_clk_gate
+================  ==============================================================
+
+Targets: lines and branches each >= 90 % overall and >= 85 % in every unit; every cover
+property of the bound checkers hit at least once. ``make coverage`` fails on a figure under
+its target, a cover point with no hit, a test of the lists without data from the current
+binary, a unit or cover-point section with nothing in it, a line of the data or the lcov
+file it cannot parse, and an RTL exclusion without a reason. Exclusions sit in
+``dv/coverage.vlt`` only, each ``coverage_off`` range with its reason on the line above;
+the report lists them.
+
+Not yet in the plan's runs: formal proofs and mutation runs.

@@ -39,10 +39,18 @@ register subordinate and OBI DMA manager, and an always-on wake domain.
 - C register header in `sw/mkv_usbdev_regs.h`; specification in `doc/spec.rst`.
 
 ## Use
-Tools: Verilator 5.052, slang, Yosys with read_slang, GNU make, g++.
+Tools: Verilator 5.052, slang, Yosys with read_slang, GNU make, g++, python3; ccache if
+present (`.ci/run` installs it).
 
 - Main top-level simulation (one bulk OUT and one bulk IN end to end): `make sim`
-- Test command: `make lint test elab`
+- Test command: `make lint test elab coverage`
+- `make test` builds each bench once per configuration, with line, branch and cover-point
+  coverage on, and rebuilds it only when a file of its list or a build option changes; it
+  runs every list on those binaries, longest test first, `JOBS` simulations at a time over
+  all lists (default `NPROC`, the number of cores). `make coverage` then merges and reports
+  the coverage data of that run (report in `build/coverage/report.txt`); it runs no
+  simulation itself and fails if a test of the lists has no data from the current binaries.
+- One bench alone: `make run-tb_pkt` (likewise every `RUNS` entry in the Makefile).
 
 `rtl/mkv_usbdev_composite.f` and `rtl/mkv_usbdev_single.f` list the RTL of each
 configuration; `dv/` holds the benches (test inputs in `dv/tests/cases/`), `syn/` the
