@@ -30,9 +30,11 @@ run_one() {
   } >"$logdir/$name.result"
 }
 
-# Queue: <expected seconds> <list index> <name> <xfail> <plusargs>, tab separated; the
+# Queue: <expected seconds> <list index> <name> <xfail> <plusargs>, separated by the ASCII
+# unit separator (not a tab: read would merge the empty xfail field into the next); the
 # expected time is the CPU time of the test's last log here, else from the times file.
 # A test with neither goes first.
+sep=$'\x1f'
 queue=$(mktemp)
 trap 'rm -f "$queue"' EXIT
 specs=("$@")
@@ -54,22 +56,22 @@ for idx in "${!specs[@]}"; do
     read -r name args <<<"$line"
     secs=$(sed -n 's/^- Verilator: cpu \([0-9.]*\) s.*/\1/p' "$logdir/$name.log" 2>/dev/null)
     [[ -n $secs ]] || secs=$(awk -v key="$run/$name" '$1 == key { print $2 }' "$times_file" 2>/dev/null)
-    printf '%s\t%s\t%s\t%s\t%s\n' "${secs:-999999}" "$idx" "$name" "$xfail" "$args" >>"$queue"
+    printf '%s\x1f%s\x1f%s\x1f%s\x1f%s\n' "${secs:-999999}" "$idx" "$name" "$xfail" "$args" >>"$queue"
   done <"$list"
 done
 
-while IFS=$'\t' read -r _ idx name xfail args; do
+while IFS=$sep read -r _ idx name xfail args; do
   IFS=: read -r bin _ logdir <<<"${specs[$idx]}"
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
   run_one "$bin" "$logdir" "$name" "$xfail" "$args" &
-done < <(sort -t $'\t' -k1,1 -g -r "$queue")
+done < <(sort -t "$sep" -k1,1 -g -r "$queue")
 wait
 
 status=0
 for idx in "${!specs[@]}"; do
   IFS=: read -r bin list logdir <<<"${specs[$idx]}"
   pass=0 fail=0 known=0
-  while IFS=$'\t' read -r _ _ name _; do
+  while IFS=$sep read -r _ _ name _; do
     if [[ ! -f $logdir/$name.result ]]; then
       printf '%-40s %s\n' "$name" "FAIL (no result)"
       fail=$((fail + 1))
@@ -81,7 +83,7 @@ for idx in "${!specs[@]}"; do
       *KNOWN-FAIL*) known=$((known + 1)) ;;
       *) fail=$((fail + 1)) ;;
     esac
-  done < <(awk -F'\t' -v idx="$idx" '$2 == idx' "$queue")
+  done < <(awk -F "$sep" -v idx="$idx" '$2 == idx' "$queue")
   printf 'summary %s: %d passed, %d failed, %d known failures\n' "$list" "$pass" "$fail" "$known" \
     | tee "$logdir/summary"
   [[ $fail -eq 0 && $pass -gt 0 ]] || status=1
