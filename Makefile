@@ -53,9 +53,9 @@ run_spec = $(BUILD)/$(1)/sim:dv/$(call run_field,$(1),2)/$(call run_field,$(1),4
 SIMS := $(addprefix $(BUILD)/,$(addsuffix /sim,$(RUN_NAMES)))
 JOBS ?= $(NPROC)
 
-# C++ build of the Verilated model: -O2 runs the long tests faster than Verilator's
-# default -Os; ccache, when present, makes a rebuild after an RTL edit cheap.
-OPT_FAST ?= -O2
+# C++ build of the Verilated model: Verilator's default -Os (measured: -O2 compiles slower
+# and runs no faster); ccache, when present, makes a rebuild after a small RTL edit cheaper.
+OPT_FAST ?=
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 VFLAGS_COV := --coverage-line --coverage-user dv/coverage.vlt
@@ -92,7 +92,7 @@ $(SIMS): $(BUILD)/%/sim: $$(call f_files,dv/$$(call run_field,$$*,2)/$$(call run
 	  --top-module $(call run_field,$*,3) -o sim -Mdir $(BUILD)/$* >$(BUILD)/$*.build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/$*.build.log; exit 1; }
 	$(MAKE) -s $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC)) -C $(BUILD)/$* \
-	  -f V$(call run_field,$*,3).mk OPT_FAST=$(OPT_FAST) OBJCACHE=$(OBJCACHE) \
+	  -f V$(call run_field,$*,3).mk $(if $(OPT_FAST),OPT_FAST=$(OPT_FAST)) OBJCACHE=$(OBJCACHE) \
 	  >>$(BUILD)/$*.build.log 2>&1 || { tail -n 40 $(BUILD)/$*.build.log; exit 1; }
 
 # One bench alone: make run-tb_pkt
