@@ -121,7 +121,7 @@ Coverage
 --coverage-user`` (assertions stay on; the same binaries are the test run), and every test
 writes its coverage data beside its log. ``make coverage`` merges the data of that run,
 every list of both configurations (``verilator_coverage --write``), turns it into lcov
-records (``--write-info``) and reports with ``dv/coverage_report.py`` into
+line records (``--write-info``) and reports with ``dv/coverage_report.py`` into
 ``build/coverage/report.txt``; ``holes.txt`` there lists every uncovered range.
 
 What is counted (Verilator 5.052):
@@ -129,11 +129,13 @@ What is counted (Verilator 5.052):
 - line: an lcov ``DA`` record, a source line inside the statements of a Verilator line or
   branch point (a procedural block, an if or else arm, a case item); hit when a point that
   spans it counted at least once. A continuous assignment without ``?:`` has no point.
-- branch: an lcov ``BRDA`` record, one arm of a decision that Verilator records with both
-  arms on the decision's line: the if and the else arm of an ``if`` (an absent else is an
-  arm of its own), the two arms of ``?:`` (``cond_then``, ``cond_else``). In an
-  ``if``/``else if`` chain the first condition's true arm is a line point only, and case
-  items are line points only: they count as lines, not as branches.
+- branch: one arm of a decision, a ``--coverage-line`` point whose kind is ``if`` or
+  ``else`` (an absent else is an arm of its own), ``elsif``, ``case`` (every case item,
+  default included), ``cond_then`` or ``cond_else`` (the two sides of ``?:``); counted once
+  per source position (file, line, column), its hits summed over every instance, bench and
+  configuration. The lcov ``BRDA`` records of ``--write-info`` are not used: Verilator 5.052
+  writes one per point and hierarchy, and one for any line that carries two points, so
+  their number changes with the number of benches that instantiate a module.
 - Only files under ``rtl/`` count. Test code, models, checkers and assertions are not
   instrumented (``coverage_off`` in ``dv/coverage.vlt``); cover properties are user points
   and counted apart. Instances of one module count once (Verilator merges their points).

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Merges the coverage data of the last `make test` run with verilator_coverage and reports
-# RTL line and branch coverage per file, per unit and overall, and the bound checkers' cover points.
+# RTL line and branch coverage per file, per unit and overall, and the bound checkers' cover
+# points (doc/verification.rst, Coverage, says what a line and a branch are).
 import argparse
 import collections
 import glob
@@ -96,9 +97,8 @@ def read_exclusions():
 
 
 def read_info(path):
-    """lcov records of verilator_coverage --write-info: DA (line) and BRDA (branch) per file."""
+    """Lines: the lcov DA records of verilator_coverage --write-info, per RTL source line."""
     lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(dict)
     source = None
     for number, text in enumerate(open(path), 1):
         text = text.rstrip("\n")
@@ -107,19 +107,23 @@ def read_info(path):
         elif re.fullmatch(r"DA:\d+,\d+", text) and source:
             line, count = map(int, text[3:].split(","))
             lines[source][line] = lines[source].get(line, 0) + count
-        elif re.fullmatch(r"BRDA:\d+,\d+,[^,]+,(\d+|-)", text) and source:
-            line, block, arm, count = text[5:].split(",")
-            key = (int(line), block, arm)
-            branches[source][key] = branches[source].get(key, 0) + (0 if count == "-" else int(count))
         elif text == "end_of_record":
             source = None
-        elif not re.fullmatch(r"(TN:.*|BRF:\d+|BRH:\d+|LF:\d+|LH:\d+|FNF:\d+|FNH:\d+|FN:.*|FNDA:.*)", text):
+        elif not re.fullmatch(r"(TN:.*|BRDA:\d+,\d+,[^,]+,(\d+|-)|BRF:\d+|BRH:\d+|LF:\d+|LH:\d+)", text):
             errors.append(f"{path}:{number}: cannot parse: {text}")
-    return lines, branches
+    return lines
 
 
-def read_user_points(path):
-    """Cover points (user points of the bound checkers in dv/sva) from the merged data."""
+# Decision arms of --coverage-line points (the point's comment): if and else arms (an
+# absent else is an arm too), else-if arms, case items, the two sides of ?:.
+ARMS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
+
+
+def read_points(path):
+    """Branch arms of the RTL and cover points of the bound checkers (dv/sva) from the merged
+    data. An arm is one source position (file, line, column, kind): its count adds up over
+    every instance, bench and configuration."""
+    branches = collections.defaultdict(collections.Counter)
     points = collections.Counter()
     where = {}
     for number, text in enumerate(open(path, encoding="latin-1"), 1):
@@ -131,13 +135,18 @@ def read_user_points(path):
             errors.append(f"{path}:{number}: cannot parse: {text[:80]}")
             continue
         fields = dict(f.split("\x02", 1) for f in match.group(1).split("\x01") if f)
-        if fields.get("t") == "user" and fields.get("f", "").startswith("dv/sva/"):
+        kind, source, count = fields.get("t"), fields.get("f", ""), int(match.group(2))
+        if kind in ("line", "branch") and source.startswith("rtl/") and fields.get("o") in ARMS:
+            branches[source][(int(fields["l"]), int(fields.get("n", 0)), fields["o"])] += count
+        elif kind == "user" and source.startswith("dv/sva/"):
             # One point per statement: generate copies and both configurations add up.
-            module = os.path.splitext(os.path.basename(fields["f"]))[0]
+            module = os.path.splitext(os.path.basename(source))[0]
             key = (module, fields.get("o", "?"), fields.get("l", "?"))
-            points[key] += int(match.group(2))
-            where[key] = f"{fields['f']}:{fields.get('l', '?')}"
-    return points, where
+            points[key] += count
+            where[key] = f"{source}:{fields.get('l', '?')}"
+        elif kind not in ("line", "branch", "user"):
+            errors.append(f"{path}:{number}: unexpected point type {kind}")
+    return branches, points, where
 
 
 def main():
@@ -158,8 +167,8 @@ def main():
     if not (os.path.isfile(merged) and os.path.isfile(info)) or errors:
         sys.exit("coverage: " + "\n coverage: ".join(errors or ["no data"]))
 
-    lines, branches = read_info(info)
-    points, where = read_user_points(merged)
+    lines = read_info(info)
+    branches, points, where = read_points(merged)
     out = []
     holes = []
     unit_sum = collections.defaultdict(lambda: [0, 0, 0, 0])
