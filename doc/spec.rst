@@ -43,6 +43,43 @@ utmi <-> sys crossing is inside pbuf; every crossing to or from aon is inside
 lpm. Crossing wrappers: ``mkv_sync`` (two flops, a level or one Gray bit) and
 ``mkv_cdc_hs`` (two-phase toggle handshake, word held until ack).
 
+Crossing bounds
+~~~~~~~~~~~~~~~
+
+Worst time from an event at the block's ports until prot answers from the new state (the
+state in force when a token's last byte arrives). Each figure is sys_clk cycles plus
+utmi_clk cycles, each clock's worst phase included, one register per named pipeline stage;
+``k`` counts the words queued ahead in the same channel (other rings' commits, flush
+markers). Before the event the old answer is the only legal one, after the bound the new
+one; in between either.
+
+=====================  ==========================================  ========  ========
+bound                  from                                        sys_clk   utmi_clk
+=====================  ==========================================  ========  ========
+status or cmd word     request to ack seen, sys -> utmi            5         4
+out_status word        request to ack seen, utmi -> sys            4         5
+X: IN sendable         last OBI read response of the packet's job  9 + 5k    9 + 4k
+X0: IN, no reads       job start condition, DMA port idle          14 + 5k   9 + 4k
+Y: OUT buffer free     last OBI write response of its job          3         5
+OUT commit done        RxActive falling on the data packet         4 + 4k    8 + 5k
+Z: EP0 unlocked        acknowledge write granted, and the DMA      26 + 5k   21 + 4k
+                       transactions in flight then answered
+=====================  ==========================================  ========  ========
+
+* X: tag FIFO, aligner, TX RAM write, commit (4 sys); the in_status word (request flop,
+  ack synchronizer, W + 1: 5 sys; request synchronizer, capture and ack: 4 utmi); the W
+  Gray bit through ``mkv_sync`` (3 utmi); prot's view and response record (2 utmi).
+  X0 adds pick, load, R seen (5 sys) for a zero-length job, which starts once armed, after
+  the ring's previous job and with a buffer free.
+* Y: response, release, R + 1 (3 sys); the R Gray bit (3 utmi); view and record (2 utmi).
+* OUT commit: while it is in flight the ring shows no free buffer (prot).
+* Z: EP0 IN flush marker (2 sys) and its in_status word; flush done to regs and the
+  unlock slot (2 sys); cmd scanner (1 sys), at most three words ahead (one in flight, run,
+  address; 15 sys + 12 utmi) and its own request (1 sys + 3 utmi); prot applies it and
+  recomputes the record (2 utmi).
+* At 400 and 60 MHz (k = 0): X 12, Y 7, Z 26 utmi_clk cycles, with one cycle for the
+  sampling of the sys-side event.
+
 Unit interfaces
 ---------------
 

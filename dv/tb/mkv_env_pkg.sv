@@ -67,6 +67,7 @@ package mkv_env_pkg;
     mkv_utmi_phy phy;
     mkv_usb_host host;
     mkv_obi_mem mem;
+    mkv_dma_mem dma_mem;  // mem, reporting the DMA port to the scoreboard
     mkv_obi_drv drv;
     mkv_fw fw;
     mkv_scoreboard sb;
@@ -82,9 +83,9 @@ package mkv_env_pkg;
     int unsigned ctrl_dropped;  // acknowledges refused: a newer SETUP had landed
     setup_req_t ctrl_last_req;
     longint unsigned ctrl_reply_addr;  // memory of the last vendor read or write
-    bit [3:0] ctrl_tag;  // SETUP being answered: its tag, its bytes, the host's count then
+    bit [3:0] ctrl_tag;  // SETUP being answered: its tag, its bytes, its number in the model
     bit [63:0] ctrl_data;
-    int unsigned ctrl_setups_at;
+    int unsigned ctrl_setup_n;
     // Test hook: the next vendor read or write reply gets an OBI err at this byte offset.
     int ctrl_err_offset = -1;
     longint unsigned ctrl_err_addr;
@@ -112,13 +113,16 @@ package mkv_env_pkg;
       phy = new(utmi_vif, irq_vif);
       host = new(phy);
       host.verbose = $test$plusargs("verbose");
-      mem = new(dma_vif);
+      dma_mem = new(dma_vif);
+      mem = dma_mem;
       mem.max_outstanding = 8;
       mem.check_reads = 1'b1;
       drv = new(reg_vif);
       fw = new(drv, irq_vif, num_in, num_out);
       sb = new(num_in, num_out, tx_words, rx_words, composite, mem, irq_vif);
       sb.verbose = $test$plusargs("verbose");
+      sb.host = host;
+      dma_mem.sb = sb;
       host_port = new(sb);
       fw_port = new(sb);
       host.obs = host_port;
@@ -140,6 +144,7 @@ package mkv_env_pkg;
         phy.run();
         host.sof_loop();
         mem.run();
+        dma_mem.busy_loop();
         fw.isr_loop();
         ctrl_loop();
       join_none
@@ -418,7 +423,7 @@ package mkv_env_pkg;
         seen = fw.setup_cnt;
         req  = setup_decode(fw.setup_data);
         tag  = fw.setup_tag;
-        ctrl_snapshot(tag, fw.setup_data);
+        ctrl_snapshot(tag, fw.setup_data, fw.setup_read_cycle);
         fw.setup_ack_tag(tag, accepted);
         if (!accepted) begin
           ctrl_dropped++;
@@ -433,35 +438,31 @@ package mkv_env_pkg;
     // Acknowledge of the newest SETUP, then the answer.
     task ctrl_answer(setup_req_t req);
       bit [31:0] value;
+      longint unsigned read_at;
       fw.read(RegSetupCtrl, value);
-      ctrl_snapshot(value[SetupTagLsb+:4], fw.setup_data);
+      read_at = now();
+      ctrl_snapshot(value[SetupTagLsb+:4], fw.setup_data, read_at);
       fw.setup_ack();
       ctrl_handled++;
       ctrl_reply(req);
     endtask
 
-    // The request being answered is stale when the host has sent a newer SETUP since firmware
-    // read it: the device refuses or flushes what firmware writes for it, so the scoreboard
-    // must not hear of it. Firmware sees it as a changed TAG or PENDING in SETUP_CTRL.
-    // The request firmware answers: its tag and bytes, and the scoreboard's SETUP count once
-    // the host has seen its ACK (firmware can read it before the host has the handshake).
-    function void ctrl_snapshot(bit [3:0] tag, bit [63:0] data);
-      bit seen = sb.setup_hist.size() != 0 && sb.setup_hist[sb.setup_hist.size()-1] == data;
+    // The request being answered is stale when the host has sent a newer SETUP since the one
+    // whose tag firmware read: the device refuses or flushes what firmware writes for it, so
+    // the scoreboard must not hear of it. The tag names the SETUP (two may carry the same
+    // bytes); firmware sees a newer one as a changed TAG or PENDING in SETUP_CTRL. The SETUP
+    // is placed once the host has reported every packet before the read.
+    task ctrl_snapshot(bit [3:0] tag, bit [63:0] data, longint unsigned read_cycle = 0);
+      if (read_cycle == 0) read_cycle = now();
+      host.wait_reported();
       ctrl_tag = tag;
       ctrl_data = data;
-      ctrl_setups_at = seen ? sb.setups : sb.setups + 1;
-    endfunction
+      ctrl_setup_n = sb.setup_of_tag(tag, read_cycle);
+    endtask
 
     function bit ctrl_stale_model();
-      if (sb.setups != ctrl_setups_at) return 1'b1;
-      return sb.setup_hist.size() == 0 || sb.setup_hist[sb.setup_hist.size()-1] != ctrl_data;
+      return ctrl_setup_n == 0 || sb.setups != ctrl_setup_n;
     endfunction
-
-    // Lets the host finish the SETUP's handshake before the model is asked.
-    task ctrl_model_sync();
-      longint unsigned deadline = now() + 4 * CyclesPerUs;
-      while (sb.setups < ctrl_setups_at && now() < deadline) phy.wait_cycles(1);
-    endtask
 
     task ctrl_superseded(output bit superseded);
       bit [31:0] value;
@@ -477,7 +478,6 @@ package mkv_env_pkg;
       if (dir_in && len != 0) mem.add_read_window(addr, addr + len - 1);
       fw.arm_raw(dir_in, 0, addr, len, zlp);
       ctrl_superseded(superseded);
-      ctrl_model_sync();
       taken = !superseded && !ctrl_stale_model();
       if (taken) sb.on_arm(dir_in, 0, addr, len, zlp, 1'b1);
       else ctrl_dropped++;
@@ -494,7 +494,6 @@ package mkv_env_pkg;
       bit superseded;
       fw.write(reg_ctrl(dir_in, 0), 32'd1 << RingCtrlStall);
       ctrl_superseded(superseded);
-      ctrl_model_sync();
       taken = !superseded && !ctrl_stale_model();
       if (taken) sb.on_stall(dir_in, 0, 1'b1);
     endtask
@@ -884,7 +883,16 @@ package mkv_env_pkg;
       end
     endtask
 
+    // Answers of a class (names as in the MEASURE response_cycles lines) seen so far.
+    function int unsigned response_count(string name);
+      return sb.rsp_class_count(name);
+    endfunction
+
     function void report();
+      for (int c = 0; c < RspClasses; c++)
+        $display("MEASURE response_cycles %s worst %0d count %0d", RspClassName[c], sb.rsp_worst[c],
+                 sb.rsp_count[c]);
+      sb.report_crossings();
       sb.final_check();
       $display(
           "host: %0d transactions, %0d SOFs, %0d device NAKs, %0d NYETs; fw: %0d irqs, %0d register accesses; memory: %0d reads %0d writes %0d errs; %0d bytes checked",

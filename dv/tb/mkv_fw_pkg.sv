@@ -16,8 +16,19 @@ package mkv_fw_pkg;
     pure virtual function void on_toggle_clr(bit dir_in, int unsigned ring);
     pure virtual function void on_dev_addr(bit [6:0] addr);
     pure virtual function void on_setup_ack();
-    pure virtual function void on_setup_seen(bit [63:0] data, bit [3:0] tag);
+    // read_cycle: utmi cycle when the SETUP_CTRL read that gave `tag` returned (0: now).
+    pure virtual function void on_setup_seen(bit [63:0] data, bit [3:0] tag,
+                                             longint unsigned read_cycle = 0);
     pure virtual function void on_xfer_end(bit dir_in, int unsigned ring, bit [31:0] xstat);
+    // The acknowledge write with `tag` was issued at `issue` and had its response at `done`
+    // (utmi cycles); whether it was accepted follows with on_setup_ack.
+    virtual function void on_setup_ack_write(bit [3:0] tag, longint unsigned issue,
+                                             longint unsigned done);
+    endfunction
+    // Returns once the bus side has reported every packet the device may already have acted
+    // on: firmware reports what it read only after that, so it never gets ahead of the host.
+    virtual task wait_host();
+    endtask
   endclass
 
   // One endpoint descriptor (USB 2.0 section 9.6.6).
@@ -156,6 +167,7 @@ package mkv_fw_pkg;
     bit                [31:0] underrun_acc;
     bit                [63:0] setup_data;
     bit                [ 3:0] setup_tag;
+    longint unsigned          setup_read_cycle;  // when the SETUP_CTRL read of setup_tag returned
     int unsigned              reg_writes;
     int unsigned              reg_reads;
 
@@ -297,7 +309,9 @@ package mkv_fw_pkg;
     task setup_ack_tag(bit [3:0] tag, output bit accepted);
       bit [31:0] value;
       longint unsigned deadline;
+      longint unsigned issue = irq_vif.utmi_cycle;
       write(RegSetupCtrl, (32'd1 << SetupAck) | (32'(tag) << SetupTagLsb));
+      if (obs != null) obs.on_setup_ack_write(tag, issue, irq_vif.utmi_cycle);
       deadline = irq_vif.utmi_cycle + 20 * 60;
       forever begin
         read(RegSetupCtrl, value);
@@ -337,7 +351,14 @@ package mkv_fw_pkg;
               ));
         end
       end while (!xstat[XstatDone] && !xstat[XstatErr]);
+      host_sync();
       if (obs != null) obs.on_xfer_end(dir_in, ring, xstat);
+    endtask
+
+    // What a register read showed is reported only after the host has reported the packets
+    // that caused it (a full-speed handshake takes longer than dma and this ISR).
+    task host_sync();
+      if (obs != null) obs.wait_host();
     endtask
 
     // Waits until the ISR has counted done for the ring `count` times in total.
@@ -386,6 +407,7 @@ package mkv_fw_pkg;
         bit [31:0] xstat;
         if (!bits[n]) continue;
         read_xstat(dir_in, n, xstat);
+        host_sync();
         if (dir_in) in_xstat[n] = xstat;
         else out_xstat[n] = xstat;
         if (obs != null) obs.on_xfer_end(dir_in, n, xstat);
@@ -403,19 +425,24 @@ package mkv_fw_pkg;
       read(RegIntStatus, status);
       if (status != 0) write(RegIntStatus, status);
       int_status_acc |= status;
+      host_sync();
       if (status[IntBusReset]) bus_reset_cnt++;
       if (status[IntSpeed]) speed_cnt++;
       if (status[IntSetup]) begin
         bit [31:0] lo;
         bit [31:0] hi;
         // SETUP_CTRL first: a SETUP that lands during the data reads then fails the acknowledge.
+        longint unsigned read_at;
         read(RegSetupCtrl, value);
+        read_at = irq_vif.utmi_cycle;
         read(RegSetupLo, lo);
         read(RegSetupHi, hi);
+        host_sync();
         setup_data = {hi, lo};
         setup_tag  = value[SetupTagLsb+:4];
+        setup_read_cycle = read_at;
+        if (obs != null) obs.on_setup_seen(setup_data, setup_tag, read_at);
         setup_cnt++;
-        if (obs != null) obs.on_setup_seen(setup_data, setup_tag);
       end
       if (status[IntPktErr]) begin
         read(RegErrStatus, value);

@@ -9,12 +9,101 @@ package mkv_tlm_pkg;
   import mkv_obi_pkg::*;
   import mkv_reg_map_pkg::*;
 
-  // utmi cycles after which a sys-side change has surely reached prot (cmd and status
-  // crossings are a few cycles; this is generous on purpose).
-  localparam int unsigned SettleCycles = 300;
-  // utmi cycles after which an iso OUT packet has surely left its buffer while a transfer is
-  // armed (1,024 bytes at OBI latency 40 and 25 % gnt stall take about 7 us).
-  localparam int unsigned IsoReleaseCycles = 1500;
+  // Crossing bounds of doc/spec.rst ("Crossing bounds"), as sys_clk cycles plus utmi_clk
+  // cycles, each clock's worst phase included. A device answer that the state after a bound
+  // rules out is an error; inside the window either answer is legal and is counted.
+  localparam int unsigned StatusWordSys = 5;  // one in_status or cmd word, sys -> utmi
+  localparam int unsigned StatusWordUtmi = 4;
+  localparam int unsigned OutWordSys = 4;  // one out_status word, utmi -> sys
+  localparam int unsigned OutWordUtmi = 5;
+  localparam int unsigned InReadySys = 9;  // X: IN sendable after the job's last read response
+  localparam int unsigned InReadyUtmi = 9;
+  localparam int unsigned ZeroJobSys = 5;  // job without OBI traffic: free buffer seen, pick
+  localparam int unsigned OutFreeSys = 3;  // Y: OUT buffer free after its last write response
+  localparam int unsigned OutFreeUtmi = 5;
+  localparam int unsigned OutCommitSys = 4;  // OUT commit in flight after the data packet
+  localparam int unsigned OutCommitUtmi = 8;
+  localparam int unsigned UnlockSys = 26;  // Z: EP0 unlock after the acknowledge write
+  localparam int unsigned UnlockUtmi = 21;
+  localparam int unsigned ResponseLimit = 8;  // RxActive falling to TxValid, utmi cycles
+
+  // utmi cycles covering `sys` sys_clk cycles (400 against 60 MHz) plus `utmi` cycles, with
+  // one cycle for the stamp of a sys-side event.
+  function automatic longint unsigned bound_cycles(int unsigned sys, int unsigned utmi);
+    return longint'((sys * 3 + 19) / 20) + utmi + 1;
+  endfunction
+
+  // One response on the DMA port as the OBI memory drove it.
+  typedef struct {
+    longint unsigned seq;    // responses counted from the start
+    longint unsigned cycle;  // utmi cycle stamp
+    bit              we;
+    bit              err;
+  } obi_rsp_t;
+
+  // IN packet of a ring, beside the payload in mkv_ring_m.pkts.
+  typedef struct {
+    bit              zlp;
+    longint unsigned last_word;  // word address of the last byte
+    int unsigned     pos;  // packet number in its transfer
+    longint unsigned arm_cycle;  // when the model heard of its transfer's ARM
+    longint unsigned ready_seq;  // response that completed its reads; 0 not seen yet
+    longint unsigned ready_cycle;
+    bit              ready_err;
+  } in_pkt_t;
+
+  // OUT packet the device accepted, while its buffer may be held.
+  typedef struct {
+    longint unsigned data_end;  // RxActive falling on the data packet
+    bit              consumed;  // a transfer took it: dma writes it, then releases
+    int unsigned     xfer;
+    int unsigned     index;  // packet number in that transfer
+    bit              zero_write;  // nothing to write (ZLP, or no room): released without OBI
+    longint unsigned last_word;
+    longint unsigned start;  // earliest job start (zero_write)
+    longint unsigned rel_seq;  // write response that completed it; 0 not seen yet
+    longint unsigned rel_cycle;
+    bit              rel_err;
+  } out_buf_t;
+
+  // Response time of each class of answer (RxActive falling to TxValid).
+  typedef enum int {
+    RspInData,
+    RspInNak,
+    RspInStall,
+    RspIsoZlp,
+    RspOutAck,
+    RspOutNyet,
+    RspOutNak,
+    RspOutStall,
+    RspPingAck,
+    RspPingNak,
+    RspPingStall,
+    RspSetupAck,
+    RspClasses
+  } rsp_class_e;
+
+  localparam string RspClassName[RspClasses] = '{
+      "in_data",
+      "in_nak",
+      "in_stall",
+      "iso_zlp",
+      "out_ack",
+      "out_nyet",
+      "out_nak",
+      "out_stall",
+      "ping_ack",
+      "ping_nak",
+      "ping_stall",
+      "setup_ack"
+  };
+
+  // A SETUP the host saw ACKed: its bytes and the end of its data packet.
+  typedef struct {
+    bit [63:0]       data;
+    longint unsigned data_end;
+  } setup_rec_t;
+
   // utmi cycles after a lost SOF's slot within which the device may not yet have predicted
   // the new microframe (host SOF jitter plus both clock tolerances, with room).
   localparam int unsigned IsoLostSofCycles = 180;
@@ -24,6 +113,7 @@ package mkv_tlm_pkg;
     bytes_t          data;
     bit              must;
     longint unsigned cycle;
+    longint unsigned data_end;
   } iso_out_pkt_t;
 
   typedef struct {
@@ -58,14 +148,13 @@ package mkv_tlm_pkg;
     int unsigned xfers;
     xfer_end_t end_q[$];  // finished on the bus, DONE still to be seen by firmware
     xfer_end_t end_opt_q[$];  // same, from before a bus reset: DONE or ABORTED
-    bit [31:0] early_q[$];  // DONE seen by firmware before the host saw the last handshake
-    bit arm_pending;  // ARM written after such an early DONE
-    bit [31:0] arm_addr;
-    int unsigned arm_len;
-    bit arm_zlp;
     // IN: packets of the transfer not yet ACKed; packets of an aborted transfer
     bytes_t pkts[$];
+    in_pkt_t pinfo[$];  // one per pkts entry
     bytes_t stale[$];
+    longint unsigned seq_floor;  // DMA responses up to this one belong to earlier packets
+    longint unsigned prev_ready;  // data-complete cycle of the last packet that left pkts
+    longint unsigned ack_hist[$];  // ACK cycles of the last two packets that left pkts
     int unsigned pkts_total;  // packets of the current transfer
     int unsigned carry;  // leading packets of pkts left from a transfer halted by err
     // OUT: packets the current transfer took, and their byte offsets in it
@@ -75,8 +164,8 @@ package mkv_tlm_pkg;
     bytes_t held[$];
     int unsigned written;
     mem_write_t cur_writes[$];
-    longint unsigned unrel[$];  // consumed packets: cycle they are surely released, 0 unknown
-    int unsigned unrel_xfer[$];
+    out_buf_t obuf[$];  // accepted packets whose buffer may be held, oldest first
+    longint unsigned last_commit_end;  // data end of the latest packet committed
     // statistics
     int unsigned data_pkts;
     int unsigned naks;
@@ -161,11 +250,39 @@ package mkv_tlm_pkg;
     logic [6:0] pending_addr;
     bit pending_valid;
     bit hs;
+    mkv_usb_host host;  // for the firmware's wait on the host's reports
+    // EP0 lock: the newest SETUP, and the acknowledge write that names its tag
     bit ep0_locked;
-    bit unlock_sent;
-    bit [63:0] setup_hist[$];
-    bit [63:0] fw_setups[$];  // SETUP_LO/HI as firmware read them, checked at the end
+    bit unlock_sent;  // that acknowledge was accepted
+    bit ack_seen;  // an acknowledge write names the newest SETUP
+    longint unsigned ack_issue;
+    longint unsigned ack_done;
+    longint unsigned ack_grants;  // DMA transactions granted (or requested) by then
+    // SETUPs the host saw ACKed, numbered from 1 (setups is the newest); SETUP n has the tag
+    // (tag_base + n) mod 16 once the model has seen a tag it can place (-1: not yet)
+    setup_rec_t setup_hist[$];
     int unsigned setups;
+    int tag_base = -1;
+    longint unsigned last_reset_cycle;
+    longint unsigned last_out_commit;  // data end of the latest OUT or SETUP commit, any ring
+    // DMA port: responses by word address, every response's cycle, grants, and the latest
+    // utmi cycle with a request or a transaction outstanding
+    obi_rsp_t rsp_hist[longint unsigned][$];
+    longint unsigned rsp_cycles[$];
+    longint unsigned rsp_seq;
+    longint unsigned grant_seq;
+    longint unsigned dma_last_busy;
+    // answers inside a crossing window (either was legal), and how late a legal NAK came
+    int unsigned win_in_nak;
+    int unsigned win_out_nak;
+    int unsigned win_out_nyet;
+    int unsigned win_ep0_nak;
+    longint unsigned in_nak_latest;  // utmi cycles from the last read response to a NAK
+    longint unsigned ep0_nak_latest;  // utmi cycles from the acknowledge to a locked NAK
+    longint unsigned out_nak_latest;  // utmi cycles from the last write response to a NAK
+    // response time per answer class
+    int unsigned rsp_count[RspClasses];
+    int unsigned rsp_worst[RspClasses];
 
     logic [7:0] exp_mem[longint unsigned];
     logic [7:0] alt_mem[longint unsigned];
@@ -204,6 +321,230 @@ package mkv_tlm_pkg;
 
     function mkv_ring_m ring_of(bit dir_in, int unsigned ring);
       return dir_in ? in_r[ring] : out_r[ring];
+    endfunction
+
+    // ---------------- DMA port monitor (OBI memory hooks) ----------------
+    function void on_dma_request();
+      grant_seq++;
+    endfunction
+
+    function void on_dma_response(longint unsigned addr, bit we, bit err);
+      obi_rsp_t e;
+      e.seq = ++rsp_seq;
+      e.cycle = now();
+      e.we = we;
+      e.err = err;
+      rsp_hist[addr&~64'd3].push_back(e);
+      rsp_cycles.push_back(e.cycle);
+    endfunction
+
+    // First response to `word` of the given kind after response number `floor`.
+    function bit find_rsp(longint unsigned word, bit we, longint unsigned floor,
+                          output obi_rsp_t e);
+      if (!rsp_hist.exists(word)) return 1'b0;
+      foreach (rsp_hist[word][i]) begin
+        if (rsp_hist[word][i].seq > floor && rsp_hist[word][i].we == we) begin
+          e = rsp_hist[word][i];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // in_status words that may queue ahead of a commit of IN ring `ring`: one per other IN
+    // ring with work, EP0 after a SETUP (its flush), every ring after a bus reset.
+    function int unsigned in_words_ahead(int unsigned ring, longint unsigned at);
+      int unsigned k = 0;
+      if (last_reset_cycle != 0 && at < last_reset_cycle + 5000) return num_in + 1;
+      for (int unsigned n = 0; n <= num_in; n++) begin
+        mkv_ring_m o = in_r[n];
+        if (n == ring) continue;
+        if (o.busy || o.pkts.size() != 0 || o.stale.size() != 0) k++;
+        else if (n == 0 && setups != 0 && at < setup_hist[setups-1].data_end + 5000) k++;
+      end
+      return k;
+    endfunction
+
+    // ---------------- IN: when a packet can be sent ----------------
+    function void in_sync(mkv_ring_m r);
+      while (r.pinfo.size() > r.pkts.size()) void'(r.pinfo.pop_back());
+    endfunction
+
+    function void in_pop(mkv_ring_m r, bit acked);
+      in_pkt_t p;
+      void'(r.pkts.pop_front());
+      if (r.pinfo.size() == 0) return;
+      p = r.pinfo.pop_front();
+      if (p.ready_seq > r.seq_floor) r.seq_floor = p.ready_seq;
+      r.prev_ready = p.zlp ? now() : p.ready_cycle;
+      if (acked) begin
+        r.ack_hist.push_back(now());
+        if (r.ack_hist.size() > 2) void'(r.ack_hist.pop_front());
+      end
+    endfunction
+
+    // Matches each queued packet with the read response of its last word, in ring order.
+    function void in_ready(mkv_ring_m r);
+      longint unsigned floor = r.seq_floor;
+      in_sync(r);
+      foreach (r.pinfo[i]) begin
+        obi_rsp_t e;
+        if (r.pinfo[i].zlp) continue;
+        if (r.pinfo[i].ready_seq == 0) begin
+          if (!find_rsp(r.pinfo[i].last_word, 1'b0, floor, e)) return;
+          r.pinfo[i].ready_seq   = e.seq;
+          r.pinfo[i].ready_cycle = e.cycle;
+          r.pinfo[i].ready_err   = e.err;
+        end
+        if (r.pinfo[i].ready_seq > floor) floor = r.pinfo[i].ready_seq;
+      end
+    endfunction
+
+    // Cycle by which the head packet is surely sendable (0: no bound yet), and the earliest
+    // cycle its data can exist (0: not known).
+    function void in_head_bound(mkv_ring_m r, longint unsigned at, output longint unsigned due,
+                                output longint unsigned earliest);
+      in_pkt_t p;
+      int unsigned k;
+      due = 0;
+      earliest = 0;
+      in_ready(r);
+      if (r.pinfo.size() == 0) return;
+      p = r.pinfo[0];
+      k = in_words_ahead(r.ring, at);
+      if (!p.zlp) begin
+        if (p.ready_seq == 0 || p.ready_err) return;
+        earliest = p.ready_cycle;
+        due = p.ready_cycle + bound_cycles(InReadySys + k * StatusWordSys,
+                                           InReadyUtmi + k * StatusWordUtmi);
+      end else begin
+        // No reads: the job starts once armed, after the ring's previous job, with a buffer
+        // free, and commits behind whatever the DMA port still has in flight.
+        longint unsigned start = p.arm_cycle;
+        if (p.pos != 0 && r.prev_ready > start) start = r.prev_ready;
+        if (p.pos >= 2 && r.ack_hist.size() == 2 && r.ack_hist[0] > start) start = r.ack_hist[0];
+        if (dma_last_busy > start) start = dma_last_busy;
+        due = start + bound_cycles(InReadySys + ZeroJobSys + k * StatusWordSys,
+                                   InReadyUtmi + k * StatusWordUtmi);
+      end
+    endfunction
+
+    // ---------------- OUT: free buffers ----------------
+    // Free buffers at decision cycle `at` in the best (hi) and worst (lo) case of the bounds.
+    function void out_free(mkv_ring_m r, longint unsigned at, output int unsigned lo,
+                           output int unsigned hi, output longint unsigned latest_rel);
+      int unsigned sure = 0;
+      int unsigned maybe = 0;
+      longint unsigned floor = r.seq_floor;
+      latest_rel = 0;
+      foreach (r.obuf[i]) begin
+        if (r.obuf[i].data_end >= at) continue;
+        if (!r.obuf[i].consumed) begin
+          sure++;
+          maybe++;
+          continue;
+        end
+        if (r.obuf[i].zero_write) begin
+          longint unsigned start = r.obuf[i].start;
+          if (dma_last_busy > start) start = dma_last_busy;
+          if (start + bound_cycles(OutFreeSys + ZeroJobSys, OutFreeUtmi) > at) maybe++;
+          continue;
+        end
+        if (r.obuf[i].rel_seq == 0) begin
+          obi_rsp_t e;
+          if (find_rsp(r.obuf[i].last_word, 1'b1, floor, e)) begin
+            r.obuf[i].rel_seq   = e.seq;
+            r.obuf[i].rel_cycle = e.cycle;
+            r.obuf[i].rel_err   = e.err;
+          end
+        end
+        if (r.obuf[i].rel_seq == 0 || r.obuf[i].rel_err || r.obuf[i].rel_cycle >= at) begin
+          sure++;
+          maybe++;
+        end else if (r.obuf[i].rel_cycle + bound_cycles(OutFreeSys, OutFreeUtmi) > at) begin
+          maybe++;  // released, the release may still be crossing
+          if (r.obuf[i].rel_cycle > latest_rel) latest_rel = r.obuf[i].rel_cycle;
+        end
+        if (r.obuf[i].rel_seq > floor) floor = r.obuf[i].rel_seq;
+      end
+      if (sure > 2) tb_fail($sformatf("%s: model holds %0d packets", r.name(), sure));
+      hi = sure >= 2 ? 0 : 2 - sure;
+      lo = maybe >= 2 ? 0 : 2 - maybe;
+      // The latest commit may still be in flight (free = 0 meanwhile); words ahead of it in
+      // out_status: the commit or SETUP before it, and the flush markers after a bus reset.
+      if (r.last_commit_end != 0) begin
+        int unsigned k = 1;
+        if (last_reset_cycle != 0 && at < last_reset_cycle + 5000) k += num_out + 1;
+        if (r.last_commit_end + bound_cycles(
+                OutCommitSys + k * OutWordSys, OutCommitUtmi + k * OutWordUtmi) > at)
+          lo = 0;
+      end
+    endfunction
+
+    // Buffers surely released long ago leave the list.
+    function void out_prune(mkv_ring_m r);
+      while (r.obuf.size() != 0 && r.obuf[0].consumed && !r.obuf[0].zero_write &&
+             r.obuf[0].rel_seq != 0 && !r.obuf[0].rel_err && r.obuf[0].rel_cycle + 2000 < now()) begin
+        if (r.obuf[0].rel_seq > r.seq_floor) r.seq_floor = r.obuf[0].rel_seq;
+        void'(r.obuf.pop_front());
+      end
+      while (r.obuf.size() != 0 && r.obuf[0].consumed && r.obuf[0].zero_write &&
+             r.obuf[0].start + 20000 < now() && dma_last_busy + 2000 < now())
+      void'(r.obuf.pop_front());
+    endfunction
+
+    // ---------------- EP0 lock ----------------
+    // Cycle by which the acknowledged SETUP's unlock has surely reached prot (0: no bound).
+    function longint unsigned unlock_due();
+      longint unsigned start;
+      int unsigned k;
+      if (!ack_seen) return 0;
+      start = ack_done;
+      // The flushes wait for the DMA transactions in flight at the acknowledge.
+      if (ack_grants != 0) begin
+        if (rsp_cycles.size() < ack_grants) return 0;
+        if (rsp_cycles[ack_grants-1] > start) start = rsp_cycles[ack_grants-1];
+      end
+      k = in_words_ahead(0, start);
+      return start + bound_cycles(UnlockSys + k * StatusWordSys, UnlockUtmi + k * StatusWordUtmi);
+    endfunction
+
+    // ---------------- SETUP tags ----------------
+    function bit [3:0] tag_of(int unsigned n);
+      return 4'(tag_base + int'(n));
+    endfunction
+
+    // Model number of the SETUP whose tag firmware read (SETUP_CTRL returned at read_cycle);
+    // places the tags on the first read that can only mean one SETUP. 0: none.
+    function int unsigned setup_of_tag(bit [3:0] tag, longint unsigned read_cycle);
+      int unsigned newest = 0;
+      if (read_cycle == 0) read_cycle = now();
+      for (int unsigned n = setups; n >= 1; n--) begin
+        if (setup_hist[n-1].data_end < read_cycle) begin
+          newest = n;
+          break;
+        end
+      end
+      if (newest == 0) return 0;
+      if (tag_base >= 0) begin
+        for (int unsigned n = newest; n >= 1 && n + 16 > newest; n--) if (tag_of(n) == tag) return n;
+        tb_fail($sformatf(
+                "SETUP_CTRL TAG %0d matches none of the last SETUPs (newest %0d has tag %0d)",
+                tag,
+                newest,
+                tag_of(
+                    newest
+                )
+                ));
+      end
+      // The SETUP before the newest is a candidate too if the newest may still be crossing.
+      if (newest >= 2 && setup_hist[newest-1].data_end + 2000 > read_cycle) begin
+        $display("[%0d] model: SETUP tag %0d read with two SETUPs in reach: tags not yet placed",
+                 now(), tag);
+        return newest;
+      end
+      tag_base = (int'(tag) - int'(newest)) & 15;
+      return newest;
     endfunction
 
     // ---------------- configuration ----------------
@@ -250,13 +591,37 @@ package mkv_tlm_pkg;
       pending_valid = 1'b1;
     endfunction
 
-    function void on_setup_ack();
-      unlock_sent = 1'b1;
+    // Acknowledge write naming `tag`: it unlocks EP0 only for the newest SETUP.
+    function void on_setup_ack_write(bit [3:0] tag, longint unsigned issue,
+                                     longint unsigned done);
+      if (setups == 0) return;
+      if (tag_base >= 0 && tag != tag_of(setups)) return;  // an older SETUP's: refused
+      ack_seen = 1'b1;
+      ack_issue = issue;
+      ack_done = done;
+      // The EP0 flushes wait for what is in flight on the DMA port, an address phase included.
+      ack_grants = grant_seq + ((mem.vif.req === 1'b1) ? 1 : 0);
     endfunction
 
-    // The interrupt can beat the host's view of the SETUP's ACK, so this is checked later.
-    function void on_setup_seen(bit [63:0] data, bit [3:0] tag);
-      fw_setups.push_back(data);
+    function void on_setup_ack();
+      unlock_sent = 1'b1;
+      if (!ack_seen) on_setup_ack_write(tag_of(setups), now(), now());
+    endfunction
+
+    // Firmware read a SETUP: the tag names it (never the bytes, which two SETUPs may share);
+    // the bytes are that SETUP's or a newer one's (landed between the reads).
+    function void on_setup_seen(bit [63:0] data, bit [3:0] tag, longint unsigned read_cycle = 0);
+      int unsigned n = setup_of_tag(tag, read_cycle);
+      bit found = 1'b0;
+      if (n == 0) tb_fail($sformatf("firmware read SETUP tag %0d before any SETUP was ACKed", tag));
+      for (int unsigned k = n; k <= setups; k++) if (setup_hist[k-1].data == data) found = 1'b1;
+      if (!found)
+        tb_fail($sformatf(
+                "SETUP_LO/HI 0x%016x (tag %0d) are not the bytes of SETUP %0d or a later one",
+                data,
+                tag,
+                n
+                ));
     endfunction
 
     // ---------------- transfers ----------------
@@ -274,13 +639,6 @@ package mkv_tlm_pkg;
         r.iso_arm_addr = addr;
         r.iso_arm_len  = len;
         r.iso_arm_at   = now();
-        return;
-      end
-      if (r.busy && r.early_q.size() != 0 && !r.arm_pending) begin
-        r.arm_pending = 1'b1;  // the device has finished the transfer: taken after it
-        r.arm_addr = addr;
-        r.arm_len = len;
-        r.arm_zlp = zlp;
         return;
       end
       if (!r.enabled || r.busy) begin
@@ -305,20 +663,34 @@ package mkv_tlm_pkg;
       end
       if (dir_in) begin
         int unsigned pos = 0;
+        int unsigned index = 0;
         // Packets still committed from a transfer halted by err go out first.
+        in_sync(r);
         r.carry = r.pkts.size();
         if (len != 0) mem.add_read_window(addr, addr + len - 1);
         do begin
           bytes_t pkt;
+          in_pkt_t info;
+          longint unsigned first = addr + pos;
           for (int unsigned i = 0; i < r.mps && pos < len; i++) begin
             pkt.push_back(mem.read_byte(addr + pos));
             pos++;
           end
+          info.zlp = pkt.size() == 0;
+          info.last_word = (first + pkt.size() - 1) & ~64'd3;
+          info.pos = index++;
+          info.arm_cycle = now();
           r.pkts.push_back(pkt);
+          r.pinfo.push_back(info);
         end while (pos < len);
         if (len != 0 && zlp && len % r.mps == 0) begin
           bytes_t empty;
+          in_pkt_t info;
+          info.zlp = 1'b1;
+          info.pos = index;
+          info.arm_cycle = now();
           r.pkts.push_back(empty);
+          r.pinfo.push_back(info);
         end
         r.pkts_total = r.pkts.size() - r.carry;
         if (r.ep_type == EpIso) iso_groups(r);
@@ -337,8 +709,21 @@ package mkv_tlm_pkg;
     function void consume(mkv_ring_m r, bytes_t data);
       int unsigned room = r.len - r.written;
       int unsigned n = (data.size() < room) ? data.size() : room;
+      int unsigned index = r.xfer_pkts.size();
       r.xfer_pkts.push_back(data);
       r.xfer_offs.push_back(r.written);
+      // Its buffer: dma writes it, then releases it after the last write response.
+      foreach (r.obuf[i]) begin
+        if (r.obuf[i].consumed) continue;
+        r.obuf[i].consumed = 1'b1;
+        r.obuf[i].xfer = r.xfers;
+        r.obuf[i].index = index;
+        r.obuf[i].zero_write = n == 0;
+        r.obuf[i].last_word = (r.addr + r.written + n - 1) & ~64'd3;
+        r.obuf[i].start = now();
+        r.obuf[i].rel_seq = 0;
+        break;
+      end
       for (int unsigned i = 0; i < n; i++) begin
         mem_write_t w;
         w.addr = r.addr + r.written + i;
@@ -350,8 +735,6 @@ package mkv_tlm_pkg;
       r.written += n;
       note(r, $sformatf(
            "transfer %0d takes %0d bytes (%0d of %0d)", r.xfers, data.size(), r.written, r.len));
-      r.unrel.push_back(0);
-      r.unrel_xfer.push_back(r.xfers);
       if (data.size() > room) finish(r, 1'b0, 1'b1);
       else if (data.size() < r.mps) finish(r, n < room || data.size() == 0, 1'b0);
       else if (r.written == r.len) finish(r, 1'b0, 1'b0);
@@ -364,13 +747,6 @@ package mkv_tlm_pkg;
       e.overrun = overrun;
       r.end_q.push_back(e);
       r.busy = 1'b0;
-      if (r.early_q.size() != 0) begin
-        check_end(r, r.early_q.pop_front(), r.end_q.pop_front());
-        if (r.arm_pending) begin
-          r.arm_pending = 1'b0;
-          on_arm(r.dir_in, r.ring, r.arm_addr, r.arm_len, r.arm_zlp, 1'b1);
-        end
-      end
     endfunction
 
     // Writes of a transfer that dma may have dropped: old or new value is legal.
@@ -392,6 +768,17 @@ package mkv_tlm_pkg;
         r.open_grp = -1;
       end else begin
         writes_uncertain(r);
+        out_unknown(r);
+      end
+    endfunction
+
+    // Buffers whose release the model can no longer bound (job aborted): neither surely held
+    // nor surely free.
+    function void out_unknown(mkv_ring_m r);
+      foreach (r.obuf[i]) begin
+        if (!r.obuf[i].consumed) continue;
+        r.obuf[i].zero_write = 1'b1;
+        r.obuf[i].start = 64'h0FFF_FFFF_FFFF_FFFF;
       end
     endfunction
 
@@ -412,15 +799,10 @@ package mkv_tlm_pkg;
       end
       if (!xstat[XstatDone])
         tb_fail($sformatf("%s: end reported without DONE, XSTAT 0x%08x", r.name(), xstat));
+      // Firmware reports a DONE only after the host has reported the packets before it.
       if (r.end_q.size() != 0) e = r.end_q.pop_front();
       else if (r.end_opt_q.size() != 0) e = r.end_opt_q.pop_front();
-      else if (!dir_in && r.busy && r.early_q.size() == 0) begin
-        // At full speed the device's handshake takes long enough for dma and the interrupt to
-        // finish first: checked when the host has seen the last packet.
-        r.early_q.push_back(xstat);
-        note(r, $sformatf("DONE seen before the last handshake, XSTAT 0x%08x", xstat));
-        return;
-      end else begin
+      else begin
         tb_fail($sformatf(
                 "%s: DONE (XSTAT 0x%08x) before the host finished the transfer", r.name(), xstat));
       end
@@ -445,8 +827,7 @@ package mkv_tlm_pkg;
         tb_fail($sformatf("%s: XSTAT SHORT clear after a short packet", r.name()));
       end
       if (xstat[XstatBusy]) tb_fail($sformatf("%s: BUSY with DONE, XSTAT 0x%08x", r.name(), xstat));
-      // Buffers of finished transfers are released by now, or very soon; the writes are final.
-      foreach (r.unrel[i]) if (r.unrel[i] == 0) r.unrel[i] = now() + SettleCycles;
+      // The writes are final.
       if (!r.busy) r.cur_writes.delete();
     endfunction
 
@@ -469,7 +850,9 @@ package mkv_tlm_pkg;
       mkv_ring_m   r = in_r[ring];
       int unsigned acked = r.pkts_total - (r.pkts.size() - r.carry);
       int unsigned keep = committed > acked ? committed - acked : 0;
+      in_ready(r);
       while (r.pkts.size() > r.carry + keep) void'(r.pkts.pop_back());
+      in_sync(r);
       r.iso_trim();
       note(r, $sformatf(
            "err: %0d packets were committed, %0d acked, %0d still to go out", committed, acked, keep
@@ -507,8 +890,14 @@ package mkv_tlm_pkg;
       if (!r.busy && r.end_q.size() != 0) void'(r.end_q.pop_back());
       r.cur_writes.delete();
       r.busy = 1'b0;
-      r.unrel.delete();
-      r.unrel_xfer.delete();
+      // Their buffers stay held until a later transfer takes them again.
+      foreach (r.obuf[i]) begin
+        if (r.obuf[i].consumed && r.obuf[i].xfer == r.xfers && r.obuf[i].index >= first_bad) begin
+          r.obuf[i].consumed = 1'b0;
+          r.obuf[i].rel_seq  = 0;
+        end
+      end
+      r.seq_floor = rsp_seq;
     endfunction
 
     // ---------------- control-transfer hooks, called by tests ----------------
@@ -518,7 +907,7 @@ package mkv_tlm_pkg;
       mkv_ring_m r = in_r[0];
       if (r.pkts.size() == 0) tb_fail("model: no EP0 IN packet awaits an ACK");
       r.toggle ^= 1'b1;
-      void'(r.pkts.pop_front());
+      in_pop(r, 1'b1);
       if (r.carry != 0) r.carry--;
       if (r.pkts.size() == 0 && r.busy) finish(r, 1'b0, 1'b0);
       if (pending_valid) begin
@@ -577,7 +966,7 @@ package mkv_tlm_pkg;
     endfunction
 
     function void iso_pop(mkv_ring_m r);
-      void'(r.pkts.pop_front());
+      in_pop(r, 1'b0);
       void'(r.iso_pid.pop_front());
       void'(r.iso_grp.pop_front());
       if (r.carry != 0) r.carry--;
@@ -585,8 +974,8 @@ package mkv_tlm_pkg;
 
     function void iso_finish_check(mkv_ring_m r);
       if (r.pkts.size() == 0 && r.busy) begin
+        // Dropped packets were read and committed like sent ones: bytes done is the length.
         finish(r, 1'b0, 1'b0);
-        if (r.xfer_dropped) r.end_q[r.end_q.size()-1].bytes_any = 1'b1;
       end
     endfunction
 
@@ -727,19 +1116,21 @@ package mkv_tlm_pkg;
       silent_ok++;
       if (t.inj inside {InjDataCrc, InjDataPid, InjDataRxErr, InjNoData} || t.data.size() > r.mps)
         return;
-      foreach (r.iso_cand[i]) begin
-        if (r.busy) begin
-          longint unsigned from = r.iso_cand[i].cycle > r.arm_cycle ? r.iso_cand[i].cycle :
-              r.arm_cycle;
-          if (from + IsoReleaseCycles > t.cycle) occ_hi++;
-        end else begin
+      if (r.busy) iso_out_occupancy(r, t.tok_last, occ_lo, occ_hi);
+      else begin
+        foreach (r.iso_cand[i]) begin
           occ_hi++;
           if (r.iso_cand[i].must) occ_lo++;
         end
       end
+      // A commit still in flight shows no free buffer.
+      if (r.iso_cand.size() != 0 && r.iso_cand[$].data_end + bound_cycles(
+              OutCommitSys + OutWordSys, OutCommitUtmi + OutWordUtmi) > t.tok_last)
+        occ_hi = 2;
       r.iso_hist.push_back(t.data);
       p.data  = t.data;
       p.cycle = t.cycle;
+      p.data_end = t.data_fall;
       p.must  = occ_hi < 2 && t.data_pid == PidData0;
       if (!r.busy && occ_lo >= 2) begin
         r.iso_must_drop++;
@@ -752,6 +1143,47 @@ package mkv_tlm_pkg;
       r.iso_cand.push_back(p);
       note(r, $sformatf("iso OUT %s %s", bytes_str(t.data, 4), p.must ? "taken" : "maybe taken"));
       if (r.iso_done_q.size() != 0) void'(iso_resolve(r, r.iso_done_q[0], 1'b0));
+    endfunction
+
+    // Iso OUT with a transfer armed: the packets the DMA port has shown written so far, in bus
+    // order (a packet whose place holds another packet's bytes was dropped), and from their
+    // last write responses the buffers that may (hi) or must (lo) still be held at `at`.
+    function void iso_out_occupancy(mkv_ring_m r, longint unsigned at, output int unsigned occ_lo,
+                                    output int unsigned occ_hi);
+      int unsigned pos = 0;
+      longint unsigned floor = r.seq_floor;
+      bit open = 1'b1;  // every candidate before this one is placed
+      occ_lo = 0;
+      occ_hi = 0;
+      foreach (r.iso_cand[k]) begin
+        iso_out_pkt_t c = r.iso_cand[k];
+        int unsigned room = r.len > pos ? r.len - pos : 0;
+        int unsigned n = c.data.size() < room ? c.data.size() : room;
+        obi_rsp_t e;
+        bit written = 1'b0;
+        bit same = 1'b1;
+        if (open && n != 0 && find_rsp((r.addr + pos + n - 1) & ~64'd3, 1'b1, floor, e) &&
+            e.cycle >= c.data_end) begin
+          written = 1'b1;
+          for (int unsigned i = 0; i < n; i++)
+          if (mem.read_byte(r.addr + pos + i) !== c.data[i]) same = 1'b0;
+        end
+        if (written && same) begin
+          // Taken and written: held until its release reaches prot.
+          if (e.cycle >= at) occ_lo++;
+          if (e.cycle + bound_cycles(OutFreeSys, OutFreeUtmi) > at) occ_hi++;
+          pos += n;
+          floor = e.seq;
+          if (c.data.size() < r.mps || pos >= r.len) open = 1'b0;  // the transfer ends here
+        end else if (written) begin
+          continue;  // its place holds a later packet: dropped
+        end else begin
+          open = 1'b0;
+          occ_hi++;
+          if (c.must) occ_lo++;
+        end
+      end
+      if (occ_lo > 2) occ_lo = 2;
     endfunction
 
     // Iso OUT DONE: the bytes written are the packets taken, in bus order; each packet the
@@ -882,24 +1314,76 @@ package mkv_tlm_pkg;
       silent_ok++;
     endfunction
 
-    // EP0 after a SETUP: NAK until the unlock lands. Returns 1 when the answer is settled.
+    // EP0 after a SETUP: locked until the unlock of the acknowledge that names its tag. A NAK
+    // before the unlock bound is settled here; past it the ring's own rule judges the answer.
+    // Any other answer needs that acknowledge written before the token.
     function bit ep0_lock_check(mkv_usb_txn t);
+      longint unsigned due;
       if (t.ep != 0 || !ep0_locked) return 1'b0;
-      if (t.rsp_pid == PidNak) return 1'b1;
-      if (!unlock_sent) tb_fail($sformatf("EP0 answered while a SETUP is pending: %s", t.str()));
+      if (t.rsp_pid == PidNak) begin
+        due = unlock_due();
+        if (due == 0 || due > t.tok_last) begin
+          if (ack_seen && t.tok_last >= ack_issue) begin
+            win_ep0_nak++;
+            if (t.tok_last - ack_done > ep0_nak_latest) ep0_nak_latest = t.tok_last - ack_done;
+          end
+          return 1'b1;
+        end
+        ep0_locked = 1'b0;
+        return 1'b0;
+      end
+      if (!ack_seen || ack_issue > t.cycle)
+        tb_fail($sformatf(
+                "EP0 answered while SETUP %0d is not acknowledged (acknowledge %s): %s",
+                setups,
+                ack_seen ? $sformatf("written at %0d", ack_issue) : "not written",
+                t.str()
+                ));
       ep0_locked = 1'b0;
       return 1'b0;
     endfunction
 
-    // Packets that may still sit in the ring's buffers when the token at `at` was taken.
-    function int unsigned maybe_held(mkv_ring_m r, longint unsigned at);
-      int unsigned n = r.held.size();
-      while (r.unrel.size() != 0 && r.unrel[0] != 0 && r.unrel[0] < at) begin
-        void'(r.unrel.pop_front());
-        void'(r.unrel_xfer.pop_front());
+    // IN NAK with a packet queued: an error once the crossing bound of its data has passed.
+    function void in_nak_check(mkv_usb_txn t, mkv_ring_m r);
+      longint unsigned due;
+      longint unsigned earliest;
+      if (r.pkts.size() == 0 || r.stale.size() != 0) return;  // nothing, or a flush pending
+      in_head_bound(r, t.tok_last, due, earliest);
+      if (due != 0 && due <= t.tok_last) begin
+        tb_fail($sformatf(
+                "%s: NAK at cycle %0d, past the crossing bound (packet %0d of the transfer, %s at %0d, sendable by %0d): %s",
+                r.name(),
+                t.tok_last,
+                r.pinfo[0].pos,
+                r.pinfo[0].zlp ? "zero-length, job start or DMA port idle" : "last read response",
+                r.pinfo[0].zlp ? due - bound_cycles(
+                    InReadySys + ZeroJobSys, InReadyUtmi
+                ) : earliest,
+                due,
+                t.str()
+                ));
       end
-      foreach (r.unrel[i]) n++;
-      return n;
+      if (earliest != 0 && earliest <= t.cycle + 1) begin
+        win_in_nak++;
+        if (earliest < t.tok_last && t.tok_last - earliest > in_nak_latest)
+          in_nak_latest = t.tok_last - earliest;
+      end
+    endfunction
+
+    // IN data of the head packet: never before its data was complete at the DMA port.
+    function void in_data_check(mkv_usb_txn t, mkv_ring_m r);
+      in_ready(r);
+      if (r.pinfo.size() == 0 || r.pinfo[0].zlp) return;
+      if (r.pinfo[0].ready_seq == 0 || r.pinfo[0].ready_cycle > t.cycle + 1)
+        tb_fail($sformatf(
+                "%s: packet %0d sent before its last read response (%s): %s",
+                r.name(),
+                r.pinfo[0].pos,
+                r.pinfo[0].ready_seq == 0 ? "none seen" : $sformatf(
+                    "at %0d", r.pinfo[0].ready_cycle
+                ),
+                t.str()
+                ));
     endfunction
 
     function void check_in(mkv_usb_txn t);
@@ -926,9 +1410,11 @@ package mkv_tlm_pkg;
         end
         return;
       end
+      in_sync(r);
       if (t.rsp_pid == PidNak) begin
         r.naks++;
         if (no_in_nak) tb_fail($sformatf("NAK on %s where data must be ready", r.name()));
+        in_nak_check(t, r);
         return;
       end
       if (!is_data_pid(t.rsp_pid)) tb_fail($sformatf("%s: IN answered %s", r.name(), t.str()));
@@ -960,13 +1446,14 @@ package mkv_tlm_pkg;
                 )} : ""
                 ));
       end
+      if (which == 0) in_data_check(t, r);
       r.data_pkts++;
       if (which == 0) r.stale.delete();
       if (!t.ack_delivered) return;
       r.toggle ^= 1'b1;
       if (which == 1) void'(r.stale.pop_front());
       else begin
-        void'(r.pkts.pop_front());
+        in_pop(r, 1'b1);
         if (r.carry != 0) r.carry--;
         if (r.pkts.size() == 0 && r.busy) finish(r, 1'b0, 1'b0);
       end
@@ -976,29 +1463,53 @@ package mkv_tlm_pkg;
       end
     endfunction
 
-    // Handshakes a data OUT or PING may get from the buffer state, as a bitmask.
+    // Handshakes a data OUT or PING may get at the token's decision cycle `at`, from the free
+    // buffers the bounds allow: ACK needs a buffer that may be free (after this one, for
+    // HS bulk and control OUT), NAK one case with none free, NYET one with just this one.
     function void out_legal(mkv_ring_m r, bit ping, longint unsigned at, output bit ack_ok,
-                            output bit nyet_ok);
-      int unsigned sure = r.held.size();
-      int unsigned maybe = maybe_held(r, at);
-      int unsigned free_hi = sure >= 2 ? 0 : 2 - sure;
-      int unsigned free_lo = maybe >= 2 ? 0 : 2 - maybe;
+                            output bit nyet_ok, output bit nak_ok, output int unsigned free_lo,
+                            output int unsigned free_hi, output longint unsigned latest_rel);
       bit nyet_ring = hs && r.ep_type inside {EpBulk, EpCtrl};
-      if (sure > 2) tb_fail($sformatf("%s: model holds %0d packets", r.name(), sure));
-      if (ping) begin
+      out_prune(r);
+      out_free(r, at, free_lo, free_hi, latest_rel);
+      if (ping || !nyet_ring) begin
         ack_ok  = free_hi >= 1;
         nyet_ok = 1'b0;
       end else begin
-        ack_ok  = nyet_ring ? free_hi >= 2 : free_hi >= 1;
-        nyet_ok = nyet_ring && free_hi >= 1 && free_lo <= 1;
+        ack_ok  = free_hi >= 2;
+        nyet_ok = free_hi >= 1 && free_lo <= 1;
       end
+      nak_ok = free_lo == 0;
+    endfunction
+
+    function string out_state(mkv_ring_m r, int unsigned free_lo, int unsigned free_hi);
+      string s = $sformatf("free %0d-%0d, last commit at %0d, buffers:", free_lo, free_hi,
+                           r.last_commit_end);
+      foreach (r.obuf[i]) begin
+        s = {
+          s,
+          $sformatf(
+              " [data %0d %s%s]",
+              r.obuf[i].data_end,
+              r.obuf[i].consumed ? "taken" : "held",
+              r.obuf[i].consumed ? (r.obuf[i].zero_write ? ", no writes" :
+                                    (r.obuf[i].rel_seq ? $sformatf(", last write response %0d", r.obuf[i].rel_cycle) : ", not written")) : ""
+          )
+        };
+      end
+      return s;
     endfunction
 
     function void check_out(mkv_usb_txn t);
       mkv_ring_m r;
       bit ack_ok;
       bit nyet_ok;
+      bit nak_ok;
+      int unsigned free_lo;
+      int unsigned free_hi;
+      longint unsigned latest_rel;
       bit stale;
+      out_buf_t b;
       if (!token_good(t)) begin
         expect_silent(t, "bad token or other address");
         return;
@@ -1025,30 +1536,50 @@ package mkv_tlm_pkg;
         end
         return;
       end
-      out_legal(r, 1'b0, t.cycle, ack_ok, nyet_ok);
+      out_legal(r, 1'b0, t.tok_last, ack_ok, nyet_ok, nak_ok, free_lo, free_hi, latest_rel);
       case (t.rsp_pid)
         PidAck:
         if (!ack_ok)
           tb_fail($sformatf(
-                  "%s: ACK with no free buffer after it (held %0d): %s",
+                  "%s: ACK before a buffer could be free after this one (%s): %s",
                   r.name(),
-                  r.held.size(),
+                  out_state(
+                      r, free_lo, free_hi
+                  ),
                   t.str()
                   ));
-        PidNyet:
-        if (!nyet_ok)
-          tb_fail($sformatf(
-                  "%s: NYET not allowed here (held %0d, unreleased %p at %0d, hs %0b): %s",
-                  r.name(),
-                  r.held.size(),
-                  r.unrel,
-                  now(),
-                  hs,
-                  t.str()
-                  ));
+        PidNyet: begin
+          if (!nyet_ok)
+            tb_fail($sformatf(
+                    "%s: NYET %s (%s, hs %0b): %s",
+                    r.name(),
+                    free_lo >= 2 ? "instead of ACK, both buffers free past the bound" :
+                        "not allowed here",
+                    out_state(
+                        r, free_lo, free_hi
+                    ),
+                    hs,
+                    t.str()
+                    ));
+          if (ack_ok) win_out_nyet++;
+        end
         PidNak: begin
           r.naks++;
           if (no_out_nak) tb_fail($sformatf("NAK on %s where a buffer must be free", r.name()));
+          if (!nak_ok)
+            tb_fail($sformatf(
+                    "%s: NAK past the crossing bound (%s): %s",
+                    r.name(),
+                    out_state(
+                        r, free_lo, free_hi
+                    ),
+                    t.str()
+                    ));
+          if (free_hi != 0) begin
+            win_out_nak++;
+            if (latest_rel != 0 && t.tok_last - latest_rel > out_nak_latest)
+              out_nak_latest = t.tok_last - latest_rel;
+          end
           return;
         end
         default: tb_fail($sformatf("%s: OUT answered %s", r.name(), t.str()));
@@ -1060,6 +1591,10 @@ package mkv_tlm_pkg;
       end
       r.toggle ^= 1'b1;
       r.data_pkts++;
+      b.data_end = t.data_fall;
+      r.obuf.push_back(b);
+      r.last_commit_end = t.data_fall;
+      last_out_commit = t.data_fall;
       if (r.busy) consume(r, t.data);
       else r.held.push_back(t.data);
     endfunction
@@ -1068,6 +1603,10 @@ package mkv_tlm_pkg;
       mkv_ring_m r;
       bit ack_ok;
       bit nyet_ok;
+      bit nak_ok;
+      int unsigned free_lo;
+      int unsigned free_hi;
+      longint unsigned latest_rel;
       if (!token_good(t)) begin
         expect_silent(t, "bad token or other address");
         return;
@@ -1085,19 +1624,40 @@ package mkv_tlm_pkg;
         end
         return;
       end
-      out_legal(r, 1'b1, t.cycle, ack_ok, nyet_ok);
+      out_legal(r, 1'b1, t.tok_last, ack_ok, nyet_ok, nak_ok, free_lo, free_hi, latest_rel);
       if (t.rsp_pid == PidAck && !ack_ok) begin
-        tb_fail($sformatf("%s: PING ACK with both buffers full: %s", r.name(), t.str()));
+        tb_fail($sformatf(
+                "%s: PING ACK with both buffers held (%s): %s",
+                r.name(),
+                out_state(
+                    r, free_lo, free_hi
+                ),
+                t.str()
+                ));
       end
       if (t.rsp_pid == PidNak) begin
         r.naks++;
         if (no_out_nak) tb_fail($sformatf("PING NAK on %s where a buffer must be free", r.name()));
+        if (!nak_ok)
+          tb_fail($sformatf(
+                  "%s: PING NAK past the crossing bound (%s): %s",
+                  r.name(),
+                  out_state(
+                      r, free_lo, free_hi
+                  ),
+                  t.str()
+                  ));
+        if (free_hi != 0) begin
+          win_out_nak++;
+          if (latest_rel != 0 && t.tok_last - latest_rel > out_nak_latest)
+            out_nak_latest = t.tok_last - latest_rel;
+        end
       end else if (t.rsp_pid != PidAck)
         tb_fail($sformatf("%s: PING answered %s", r.name(), t.str()));
     endfunction
 
     function void check_setup(mkv_usb_txn t);
-      bit [63:0] word;
+      setup_rec_t rec;
       if (!token_good(t) || t.inj inside {InjDataCrc, InjDataPid, InjDataRxErr, InjNoData}) begin
         expect_silent(t, "bad SETUP packet");
         return;
@@ -1108,22 +1668,28 @@ package mkv_tlm_pkg;
         return;
       end
       if (!(t.rsp_got && t.rsp_pid == PidAck)) tb_fail($sformatf("SETUP not ACKed: %s", t.str()));
-      for (int i = 0; i < 8; i++) word[8*i+:8] = t.data[i];
-      setup_hist.push_back(word);
+      for (int i = 0; i < 8; i++) rec.data[8*i+:8] = t.data[i];
+      rec.data_end = t.data_fall;
+      setup_hist.push_back(rec);
       setups++;
-      ep0_locked  = 1'b1;
+      last_out_commit = t.data_fall;
+      ep0_locked = 1'b1;
       unlock_sent = 1'b0;
+      ack_seen = 1'b0;
       // Both EP0 rings are flushed; their transfers end; both toggles DATA1, stalls cleared.
       for (int d = 0; d < 2; d++) begin
         mkv_ring_m r = d ? in_r[0] : out_r[0];
         r.stall  = 1'b0;
         r.toggle = 1'b1;
         r.pkts.delete();
+        in_sync(r);
         r.carry = 0;
         r.stale.delete();
         r.held.delete();
-        r.unrel.delete();
-        r.unrel_xfer.delete();
+        r.obuf.delete();
+        r.last_commit_end = 0;
+        r.ack_hist.delete();
+        r.seq_floor = rsp_seq;
         if (r.busy) begin
           writes_uncertain(r);
           r.busy = 1'b0;
@@ -1131,8 +1697,67 @@ package mkv_tlm_pkg;
       end
     endfunction
 
+    // Response time by answer class, from the host's view of the endpoint and the token.
+    function void rsp_time(mkv_usb_txn t);
+      rsp_class_e c;
+      bit iso;
+      if (!t.rsp_got || !t.rsp_ok) return;
+      if (t.rsp_cycles > ResponseLimit)
+        tb_fail($sformatf(
+                "answer %0d cycles after RxActive fell (limit %0d): %s",
+                t.rsp_cycles,
+                ResponseLimit,
+                t.str()
+                ));
+      case (t.kind)
+        TxnIn: begin
+          iso = t.ep != 0 && t.ep <= num_in && in_r[t.ep].ep_type == EpIso;
+          if (t.rsp_pid == PidNak) c = RspInNak;
+          else if (t.rsp_pid == PidStall) c = RspInStall;
+          else if (iso && t.rsp_pid == PidData0 && t.data.size() == 0) c = RspIsoZlp;
+          else c = RspInData;
+        end
+        TxnOut: begin
+          case (t.rsp_pid)
+            PidAck:  c = RspOutAck;
+            PidNyet: c = RspOutNyet;
+            PidNak:  c = RspOutNak;
+            default: c = RspOutStall;
+          endcase
+        end
+        TxnPing: begin
+          case (t.rsp_pid)
+            PidAck:  c = RspPingAck;
+            PidNak:  c = RspPingNak;
+            default: c = RspPingStall;
+          endcase
+        end
+        TxnSetup: c = RspSetupAck;
+        default:  return;
+      endcase
+      rsp_count[c]++;
+      if (t.rsp_cycles > rsp_worst[c]) rsp_worst[c] = t.rsp_cycles;
+    endfunction
+
+    function int unsigned rsp_class_count(string name);
+      for (int c = 0; c < RspClasses; c++) if (RspClassName[c] == name) return rsp_count[c];
+      tb_fail($sformatf("bench: no answer class %s", name));
+      return 0;
+    endfunction
+
+    // Answers inside a crossing window, and the latest legal NAK after each event.
+    function void report_crossings();
+      $display("MEASURE crossing_window_answers in_nak %0d out_nak %0d out_nyet %0d ep0_locked_nak %0d",
+               win_in_nak, win_out_nak, win_out_nyet, win_ep0_nak);
+      $display("MEASURE crossing_latest_nak in %0d out %0d ep0_unlock %0d utmi cycles (bounds X %0d, Y %0d, Z %0d with no word queued)",
+               in_nak_latest, out_nak_latest, ep0_nak_latest,
+               bound_cycles(InReadySys, InReadyUtmi), bound_cycles(OutFreeSys, OutFreeUtmi),
+               bound_cycles(UnlockSys, UnlockUtmi));
+    endfunction
+
     function void observe(mkv_usb_txn t);
       txns++;
+      rsp_time(t);
       case (t.kind)
         TxnIn: check_in(t);
         TxnOut: check_out(t);
@@ -1148,6 +1773,8 @@ package mkv_tlm_pkg;
       dev_addr = 7'd0;
       pending_valid = 1'b0;
       ep0_locked = 1'b0;
+      tag_base = -1;  // the specification does not say whether a bus reset restarts the tags
+      last_reset_cycle = now();
       for (int unsigned n = 0; n < MaxRings; n++) begin
         for (int d = 0; d < 2; d++) begin
           mkv_ring_m r = d ? in_r[n] : out_r[n];
@@ -1155,8 +1782,10 @@ package mkv_tlm_pkg;
           r.stall  = 1'b0;
           if (n != 0) r.enabled = 1'b0;
           r.held.delete();
-          r.unrel.delete();
-          r.unrel_xfer.delete();
+          r.obuf.delete();
+          r.last_commit_end = 0;
+          r.ack_hist.delete();
+          r.seq_floor = rsp_seq;
           // dma aborts every job: writes not yet confirmed by DONE may be cut short.
           if (!r.dir_in && (r.busy || r.end_q.size() != 0)) writes_uncertain(r);
           if (r.dir_in && r.busy) r.stale = r.pkts;
@@ -1164,6 +1793,7 @@ package mkv_tlm_pkg;
           r.end_q.delete();
           r.busy = 1'b0;
           r.pkts.delete();
+          in_sync(r);
           r.carry = 0;
           r.iso_clear();
         end
@@ -1197,12 +1827,6 @@ package mkv_tlm_pkg;
       end
       if (errors != 0)
         tb_fail($sformatf("memory image: %0d bytes differ, first %s", errors, first));
-      foreach (fw_setups[i]) begin
-        bit found = 1'b0;
-        foreach (setup_hist[k]) if (setup_hist[k] == fw_setups[i]) found = 1'b1;
-        if (!found)
-          tb_fail($sformatf("SETUP_LO/HI 0x%016x match no SETUP the host sent", fw_setups[i]));
-      end
       for (int unsigned n = 0; n < MaxRings; n++) begin
         if (out_r[n].iso_done_q.size() != 0)
           void'(iso_resolve(out_r[n], out_r[n].iso_done_q[0], 1'b1));
@@ -1210,13 +1834,6 @@ package mkv_tlm_pkg;
       for (int unsigned n = 0; n < MaxRings; n++) begin
         if (in_r[n].end_q.size() != 0) tb_fail($sformatf("%s: DONE never seen", in_r[n].name()));
         if (out_r[n].end_q.size() != 0) tb_fail($sformatf("%s: DONE never seen", out_r[n].name()));
-        if (out_r[n].early_q.size() != 0 || out_r[n].arm_pending) begin
-          tb_fail($sformatf(
-                  "%s: DONE (XSTAT 0x%08x) but the host never finished the transfer",
-                  out_r[n].name(),
-                  out_r[n].early_q.size() ? out_r[n].early_q[0] : 0
-                  ));
-        end
       end
     endfunction
 
@@ -1266,12 +1883,41 @@ package mkv_tlm_pkg;
     virtual function void on_setup_ack();
       sb.on_setup_ack();
     endfunction
-    virtual function void on_setup_seen(bit [63:0] data, bit [3:0] tag);
-      sb.on_setup_seen(data, tag);
+    virtual function void on_setup_seen(bit [63:0] data, bit [3:0] tag,
+                                        longint unsigned read_cycle = 0);
+      sb.on_setup_seen(data, tag, read_cycle);
     endfunction
     virtual function void on_xfer_end(bit dir_in, int unsigned ring, bit [31:0] xstat);
       sb.on_xfer_end(dir_in, ring, xstat);
     endfunction
+    virtual function void on_setup_ack_write(bit [3:0] tag, longint unsigned issue,
+                                             longint unsigned done);
+      sb.on_setup_ack_write(tag, issue, done);
+    endfunction
+    virtual task wait_host();
+      if (sb.host != null) sb.host.wait_reported();
+    endtask
+  endclass
+
+  // OBI memory on the DMA port that tells the scoreboard of every grant and response, and of
+  // the cycles with a request or a transaction in flight.
+  class mkv_dma_mem extends mkv_obi_mem;
+    mkv_scoreboard sb;
+    function new(virtual mkv_obi_if vif);
+      super.new(vif);
+    endfunction
+    virtual function void on_request(mkv_obi_txn_t txn);
+      if (sb != null) sb.on_dma_request();
+    endfunction
+    virtual function void on_response(mkv_obi_txn_t txn);
+      if (sb != null) sb.on_dma_response(longint'(txn.addr), txn.we, txn.err);
+    endfunction
+    task busy_loop();
+      forever begin
+        @(posedge vif.clk);
+        if (sb != null && (vif.req === 1'b1 || outstanding() != 0)) sb.dma_last_busy = sb.now();
+      end
+    endtask
   endclass
 
 endpackage

@@ -100,6 +100,8 @@ package mkv_usb_host_pkg;
     int unsigned rsp_cycles;  // RxActive falling to TxValid rising
     bit ack_delivered;  // IN: the device must take the host's ACK
     longint unsigned cycle;  // utmi cycle of the token's RxActive falling
+    longint unsigned tok_last;  // utmi cycle the token's last byte was driven (RxValid)
+    longint unsigned data_fall;  // OUT/SETUP: utmi cycle of the data packet's RxActive falling
 
     function string rsp_str();
       if (!rsp_got) return "none";
@@ -170,6 +172,7 @@ package mkv_usb_host_pkg;
     tx_pkt_t tx_q[$];
     tx_pkt_t tx_cur;
     int unsigned tx_wait;
+    longint unsigned last_byte_cycle;  // cycle the last byte of the latest host packet was driven
 
     // Device drive-K (chirp or resume): start, end and count.
     bit dev_k;
@@ -318,7 +321,8 @@ package mkv_usb_host_pkg;
           break;
         end
         vif.rx_valid = 1'b1;
-        vif.data_in  = bytes[i];
+        vif.data_in = bytes[i];
+        last_byte_cycle = cycle();
       end
       if (err_after < 0 || err_after >= bytes.size()) begin
         @(negedge vif.clk);
@@ -362,6 +366,9 @@ package mkv_usb_host_pkg;
     int unsigned rsp_timeout = 120;  // cycles without TxValid: no answer
     int unsigned gap_min = 2;  // bus idle between transactions
     int unsigned gap_max = 24;
+    // A packet the device acts on (OUT or SETUP data, the host's ACK to IN data) has ended and
+    // the transaction is not yet reported to the observer: firmware waits for the report.
+    bit acting;
 
     // statistics
     int unsigned worst_rsp;
@@ -481,6 +488,7 @@ package mkv_usb_host_pkg;
       if (t.inj == InjWrongAddr) t.addr = t.addr ^ 7'(1 + $urandom_range(126));
       b = token_bytes(pid, {t.ep, t.addr}, t.inj);
       phy.send_packet(b, delay, t.inj == InjTokRxErr ? 1 : -1, t.cycle);
+      t.tok_last = phy.last_byte_cycle;
     endtask
 
     // Waits for the device's answer to the packet whose RxActive fell at fall.
@@ -521,7 +529,13 @@ package mkv_usb_host_pkg;
       if (t.rsp_got && !t.rsp_ok) tb_fail($sformatf("malformed device packet: %s", t.str()));
       if (verbose) $display("[%0d] host: %s (%0d cycles)", t.cycle, t.str(), t.rsp_cycles);
       if (obs != null) obs.observe(t);
+      acting = 1'b0;
     endfunction
+
+    // Returns once the host has reported every transaction whose decisive packet has ended.
+    task wait_reported();
+      while (acting) @(negedge phy.vif.clk);
+    endtask
 
     // Bus time for the device to give up waiting on a handshake it will not get.
     task wait_device_timeout(longint unsigned from);
@@ -548,11 +562,13 @@ package mkv_usb_host_pkg;
           HsAck: begin
             phy.send_packet(ack, tx_end + $urandom_range(20, 1) + rx_start, -1, fall);
             t.ack_delivered = 1'b1;
+            acting = 1'b1;
           end
           HsLateOk: begin
             // 768 bit times on the bus: past the 736 minimum, inside the 816 limit.
             phy.send_packet(ack, phy.tx_end_max + 96 + phy.rx_start_max, -1, fall);
             t.ack_delivered = 1'b1;
+            acting = 1'b1;
           end
           HsLateTimeout: begin
             phy.send_packet(ack, phy.tx_end_max + 110 + phy.rx_start_max, -1, fall);
@@ -586,6 +602,8 @@ package mkv_usb_host_pkg;
         // Inter-packet delay of at least 88 bit times on the bus.
         phy.send_packet(b, $urandom_range(20, 11) + phy.rx_start(),
                         t.inj == InjDataRxErr ? $urandom_range(b.size() - 1) : -1, fall);
+        t.data_fall = fall;
+        acting = 1'b1;
         wait_rsp(t, fall, pkt);
       end
       bus.put(1);
