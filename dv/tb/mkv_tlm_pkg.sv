@@ -102,6 +102,7 @@ package mkv_tlm_pkg;
   typedef struct {
     bit [63:0]       data;
     longint unsigned data_end;
+    longint unsigned grants;  // DMA transactions granted or requested by then
   } setup_rec_t;
 
   // utmi cycles after a lost SOF's slot within which the device may not yet have predicted
@@ -263,6 +264,7 @@ package mkv_tlm_pkg;
     setup_rec_t setup_hist[$];
     int unsigned setups;
     int tag_base = -1;
+    bit [15:0] tag_bases = '1;  // bases the reads so far allow
     longint unsigned last_reset_cycle;
     longint unsigned last_out_commit;  // data end of the latest OUT or SETUP commit, any ring
     // DMA port: responses by word address, every response's cycle, grants, and the latest
@@ -537,14 +539,37 @@ package mkv_tlm_pkg;
                 )
                 ));
       end
-      // The SETUP before the newest is a candidate too if the newest may still be crossing.
-      if (newest >= 2 && setup_hist[newest-1].data_end + 2000 > read_cycle) begin
-        $display("[%0d] model: SETUP tag %0d read with two SETUPs in reach: tags not yet placed",
-                 now(), tag);
+      // The SETUP before the newest is a candidate too while the newest may still be on its
+      // way to regs: out_status behind the EP0 OUT drain (the DMA transactions in flight).
+      begin
+        bit [15:0] allow = 16'd1 << ((int'(tag) - int'(newest)) & 15);
+        if (newest >= 2 && setup_due(newest) + 1 > read_cycle)
+          allow |= 16'd1 << ((int'(tag) - int'(newest) + 1) & 15);
+        tag_bases &= allow;
+        if (tag_bases == 0) begin
+          tb_fail($sformatf("SETUP_CTRL TAG %0d (SETUP %0d or the one before) fits no tag sequence",
+                            tag, newest));
+        end
+        if ($onehot(tag_bases)) begin
+          for (int b = 0; b < 16; b++) if (tag_bases[b]) tag_base = b;
+          for (int unsigned n = newest; n + 1 >= newest && n >= 1; n--)
+          if (tag_of(n) == tag) return n;
+        end
+        $display("[%0d] model: SETUP tag %0d read with SETUPs %0d and %0d in reach: tags not yet placed",
+                 now(), tag, newest - 1, newest);
         return newest;
       end
-      tag_base = (int'(tag) - int'(newest)) & 15;
-      return newest;
+    endfunction
+
+    // Cycle by which SETUP n has surely reached regs (SETUP_CTRL, SETUP_LO/HI).
+    function longint unsigned setup_due(int unsigned n);
+      longint unsigned start = setup_hist[n-1].data_end;
+      longint unsigned g = setup_hist[n-1].grants;
+      if (g != 0) begin
+        if (rsp_cycles.size() < g) return 64'h0FFF_FFFF_FFFF_FFFF;
+        if (rsp_cycles[g-1] > start) start = rsp_cycles[g-1];
+      end
+      return start + bound_cycles(OutCommitSys + OutWordSys + 2, OutCommitUtmi + OutWordUtmi);
     endfunction
 
     // ---------------- configuration ----------------
@@ -1670,6 +1695,7 @@ package mkv_tlm_pkg;
       if (!(t.rsp_got && t.rsp_pid == PidAck)) tb_fail($sformatf("SETUP not ACKed: %s", t.str()));
       for (int i = 0; i < 8; i++) rec.data[8*i+:8] = t.data[i];
       rec.data_end = t.data_fall;
+      rec.grants = grant_seq + ((mem.vif.req === 1'b1) ? 1 : 0);
       setup_hist.push_back(rec);
       setups++;
       last_out_commit = t.data_fall;
@@ -1774,6 +1800,7 @@ package mkv_tlm_pkg;
       pending_valid = 1'b0;
       ep0_locked = 1'b0;
       tag_base = -1;  // the specification does not say whether a bus reset restarts the tags
+      tag_bases = '1;
       last_reset_cycle = now();
       for (int unsigned n = 0; n < MaxRings; n++) begin
         for (int d = 0; d < 2; d++) begin
