@@ -44,7 +44,8 @@ package mkv_tlm_pkg;
   // IN packet of a ring, beside the payload in mkv_ring_m.pkts.
   typedef struct {
     bit              zlp;
-    longint unsigned last_word;  // word address of the last byte
+    longint unsigned first_word;  // word addresses of the first and the last byte
+    longint unsigned last_word;
     int unsigned     pos;  // packet number in its transfer
     longint unsigned arm_cycle;  // when the model heard of its transfer's ARM
     longint unsigned ready_seq;  // response that completed its reads; 0 not seen yet
@@ -59,6 +60,7 @@ package mkv_tlm_pkg;
     int unsigned     xfer;
     int unsigned     index;  // packet number in that transfer
     bit              zero_write;  // nothing to write (ZLP, or no room): released without OBI
+    longint unsigned first_word;
     longint unsigned last_word;
     longint unsigned start;  // earliest job start (zero_write)
     longint unsigned rel_seq;  // write response that completed it; 0 not seen yet
@@ -353,6 +355,17 @@ package mkv_tlm_pkg;
       return 1'b0;
     endfunction
 
+    // The job of one packet covers words first..last: an err on any of them means no commit
+    // (IN) or no release (OUT), even when later responses of the job still come.
+    function bit job_err(longint unsigned first, longint unsigned last, bit we,
+                         longint unsigned floor);
+      for (longint unsigned w = first; w <= last; w += 4) begin
+        obi_rsp_t e;
+        if (find_rsp(w, we, floor, e) && e.err) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // in_status words that may queue ahead of a commit of IN ring `ring`: one per other IN
     // ring with work, EP0 after a SETUP (its flush), every ring after a bus reset.
     function int unsigned in_words_ahead(int unsigned ring, longint unsigned at);
@@ -396,7 +409,9 @@ package mkv_tlm_pkg;
           if (!find_rsp(r.pinfo[i].last_word, 1'b0, floor, e)) return;
           r.pinfo[i].ready_seq   = e.seq;
           r.pinfo[i].ready_cycle = e.cycle;
-          r.pinfo[i].ready_err   = e.err;
+          r.pinfo[i].ready_err   = e.err || job_err(
+              r.pinfo[i].first_word, r.pinfo[i].last_word, 1'b0, floor
+          );
         end
         if (r.pinfo[i].ready_seq > floor) floor = r.pinfo[i].ready_seq;
       end
@@ -457,7 +472,9 @@ package mkv_tlm_pkg;
           if (find_rsp(r.obuf[i].last_word, 1'b1, floor, e)) begin
             r.obuf[i].rel_seq   = e.seq;
             r.obuf[i].rel_cycle = e.cycle;
-            r.obuf[i].rel_err   = e.err;
+            r.obuf[i].rel_err   = e.err || job_err(
+                r.obuf[i].first_word, r.obuf[i].last_word, 1'b1, floor
+            );
           end
         end
         if (r.obuf[i].rel_seq == 0 || r.obuf[i].rel_err || r.obuf[i].rel_cycle >= at) begin
@@ -497,9 +514,9 @@ package mkv_tlm_pkg;
 
     // ---------------- EP0 lock ----------------
     // Cycle by which the acknowledged SETUP's unlock has surely reached prot (0: no bound).
-    function longint unsigned unlock_due();
-      longint unsigned start;
+    function longint unsigned unlock_due(output longint unsigned start);
       int unsigned k;
+      start = 0;
       if (!ack_seen) return 0;
       start = ack_done;
       // The flushes wait for the DMA transactions in flight at the acknowledge.
@@ -702,6 +719,7 @@ package mkv_tlm_pkg;
             pos++;
           end
           info.zlp = pkt.size() == 0;
+          info.first_word = first & ~64'd3;
           info.last_word = (first + pkt.size() - 1) & ~64'd3;
           info.pos = index++;
           info.arm_cycle = now();
@@ -744,6 +762,7 @@ package mkv_tlm_pkg;
         r.obuf[i].xfer = r.xfers;
         r.obuf[i].index = index;
         r.obuf[i].zero_write = n == 0;
+        r.obuf[i].first_word = (r.addr + r.written) & ~64'd3;
         r.obuf[i].last_word = (r.addr + r.written + n - 1) & ~64'd3;
         r.obuf[i].start = now();
         r.obuf[i].rel_seq = 0;
@@ -1344,13 +1363,15 @@ package mkv_tlm_pkg;
     // Any other answer needs that acknowledge written before the token.
     function bit ep0_lock_check(mkv_usb_txn t);
       longint unsigned due;
+      longint unsigned start;
       if (t.ep != 0 || !ep0_locked) return 1'b0;
       if (t.rsp_pid == PidNak) begin
-        due = unlock_due();
+        due = unlock_due(start);
         if (due == 0 || due > t.tok_last) begin
           if (ack_seen && t.tok_last >= ack_issue) begin
             win_ep0_nak++;
-            if (t.tok_last - ack_done > ep0_nak_latest) ep0_nak_latest = t.tok_last - ack_done;
+            if (due != 0 && t.tok_last > start && t.tok_last - start > ep0_nak_latest)
+              ep0_nak_latest = t.tok_last - start;
           end
           return 1'b1;
         end
@@ -1372,18 +1393,18 @@ package mkv_tlm_pkg;
     function void in_nak_check(mkv_usb_txn t, mkv_ring_m r);
       longint unsigned due;
       longint unsigned earliest;
+      string from;
       if (r.pkts.size() == 0 || r.stale.size() != 0) return;  // nothing, or a flush pending
       in_head_bound(r, t.tok_last, due, earliest);
       if (due != 0 && due <= t.tok_last) begin
+        if (r.pinfo[0].zlp) from = "zero-length: job start and DMA port idle by";
+        else from = $sformatf("last read response at %0d,", earliest);
         tb_fail($sformatf(
-                "%s: NAK at cycle %0d, past the crossing bound (packet %0d of the transfer, %s at %0d, sendable by %0d): %s",
+                "%s: NAK at cycle %0d, past the crossing bound (packet %0d of the transfer, %s sendable by %0d): %s",
                 r.name(),
                 t.tok_last,
                 r.pinfo[0].pos,
-                r.pinfo[0].zlp ? "zero-length, job start or DMA port idle" : "last read response",
-                r.pinfo[0].zlp ? due - bound_cycles(
-                    InReadySys + ZeroJobSys, InReadyUtmi
-                ) : earliest,
+                from,
                 due,
                 t.str()
                 ));
@@ -1399,6 +1420,13 @@ package mkv_tlm_pkg;
     function void in_data_check(mkv_usb_txn t, mkv_ring_m r);
       in_ready(r);
       if (r.pinfo.size() == 0 || r.pinfo[0].zlp) return;
+      if (r.pinfo[0].ready_err)
+        tb_fail($sformatf(
+                "%s: packet %0d sent although a read of it answered err: %s",
+                r.name(),
+                r.pinfo[0].pos,
+                t.str()
+                ));
       if (r.pinfo[0].ready_seq == 0 || r.pinfo[0].ready_cycle > t.cycle + 1)
         tb_fail($sformatf(
                 "%s: packet %0d sent before its last read response (%s): %s",
@@ -1775,7 +1803,7 @@ package mkv_tlm_pkg;
     function void report_crossings();
       $display("MEASURE crossing_window_answers in_nak %0d out_nak %0d out_nyet %0d ep0_locked_nak %0d",
                win_in_nak, win_out_nak, win_out_nyet, win_ep0_nak);
-      $display("MEASURE crossing_latest_nak in %0d out %0d ep0_unlock %0d utmi cycles (bounds X %0d, Y %0d, Z %0d with no word queued)",
+      $display("MEASURE crossing_latest_nak in %0d out %0d ep0_unlock %0d utmi cycles after the event (bounds X %0d, Y %0d, Z %0d with no word queued)",
                in_nak_latest, out_nak_latest, ep0_nak_latest,
                bound_cycles(InReadySys, InReadyUtmi), bound_cycles(OutFreeSys, OutFreeUtmi),
                bound_cycles(UnlockSys, UnlockUtmi));

@@ -1132,7 +1132,6 @@
         if (env.fw.in_err_cnt[ring] != errs) begin
           int unsigned bad;
           if (err_addr == 0) tb_fail($sformatf("IN ring %0d: IN_ERR without an OBI err", ring));
-          env.wait_us(5);  // the host's view of the last handshake first
           bad = env.sb.in_err_index(ring, err_addr);
           env.sb.in_err_keep(ring, bad);
           env.in_pipe[ring].truncate_in_nth(first_nth + i, bad * env.in_pipe[ring].mps);
@@ -1164,8 +1163,6 @@
         env.fw.wait_sys(32);
         if (env.fw.out_err_cnt[ring] != errs) begin
           if (err_addr == 0) tb_fail($sformatf("OUT ring %0d: OUT_ERR without an OBI err", ring));
-          // At full speed dma writes the packet before the host has seen its handshake.
-          env.wait_us(5);
           env.mem.clear_err_ranges();
           env.sb.out_err_requeue(ring, err_addr);
           err_active = 1'b0;
@@ -1299,20 +1296,6 @@
       end
     endtask
 
-    // Firmware answers each SETUP after a few microseconds, as a CPU would. (The bench's own
-    // answer loop can acknowledge a full-speed SETUP before the host has seen its ACK, which
-    // the scoreboard does not expect.)
-    task ctrl_answer_loop();
-      int unsigned seen = env.fw.setup_cnt;
-      forever begin
-        env.phy.wait_cycles(16);
-        if (env.fw.setup_cnt == seen) continue;
-        env.wait_us($urandom_range(hs ? 2 : 6, hs ? 0 : 3));
-        seen = env.fw.setup_cnt;
-        env.ctrl_answer(setup_decode(env.fw.setup_data));
-      end
-    endtask
-
     task set_address(bit [6:0] addr);
       setup_req_t req = '{
           request_type: 8'h00,
@@ -1388,9 +1371,7 @@
       inj_pct = plusarg_int("inj_pct", 4);
       obi_err_pct = plusarg_int("obi_err_pct", 25);
       env.bring_up(hs);
-      fork
-        ctrl_answer_loop();
-      join_none
+      env.ctrl_on = 1'b1;  // the bench firmware answers each SETUP
       for (int unsigned p = 0; p < resets; p++) phase(1'b1);
       phase(1'b0);
       env.drain();
