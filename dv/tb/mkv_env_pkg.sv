@@ -888,6 +888,13 @@ package mkv_env_pkg;
       return sb.rsp_class_count(name);
     endfunction
 
+    // Fails unless every named class has been answered at least once.
+    function void require_responses(string names[$]);
+      foreach (names[i])
+      if (sb.rsp_class_count(names[i]) == 0)
+        tb_fail($sformatf("no %s answer in this test", names[i]));
+    endfunction
+
     function void report();
       for (int c = 0; c < RspClasses; c++)
         $display("MEASURE response_cycles %s worst %0d count %0d", RspClassName[c], sb.rsp_worst[c],

@@ -232,7 +232,8 @@ package mkv_tlm_pkg;
 
   // Isochronous rings (set up with env.setup_iso_ring, driven by mkv_iso_pipe):
   //   IN is checked packet by packet (data, PID of its microframe group; a zero-length DATA0
-  //   is an underrun and always allowed); OUT is matched against memory at DONE.
+  //   is an underrun and always allowed); OUT buffers are followed through the DMA port's
+  //   write responses as they come, and the memory is matched at DONE.
   //   iso_underruns(ring) / iso_underrun_maybe(ring) / iso_underrun_clear(ring): underrun
   //   events since the last clear, to compare with UNDERRUN[ring] before clearing both
   //   in_r[n].iso_zlps, iso_drops: zero-length DATA0s for lack of data, group packets dropped
@@ -367,10 +368,10 @@ package mkv_tlm_pkg;
     endfunction
 
     // in_status words that may queue ahead of a commit of IN ring `ring`: one per other IN
-    // ring with work, EP0 after a SETUP (its flush), every ring after a bus reset.
+    // ring with work, EP0 after a SETUP (its flush). The flush markers of a bus reset are
+    // sent within microseconds of it; the host's reset signalling lasts longer.
     function int unsigned in_words_ahead(int unsigned ring, longint unsigned at);
       int unsigned k = 0;
-      if (last_reset_cycle != 0 && at < last_reset_cycle + 5000) return num_in + 1;
       for (int unsigned n = 0; n <= num_in; n++) begin
         mkv_ring_m o = in_r[n];
         if (n == ring) continue;
@@ -489,11 +490,10 @@ package mkv_tlm_pkg;
       if (sure > 2) tb_fail($sformatf("%s: model holds %0d packets", r.name(), sure));
       hi = sure >= 2 ? 0 : 2 - sure;
       lo = maybe >= 2 ? 0 : 2 - maybe;
-      // The latest commit may still be in flight (free = 0 meanwhile); words ahead of it in
-      // out_status: the commit or SETUP before it, and the flush markers after a bus reset.
+      // The latest commit may still be in flight (free = 0 meanwhile); a word ahead of it in
+      // out_status: the commit or SETUP before it.
       if (r.last_commit_end != 0) begin
         int unsigned k = 1;
-        if (last_reset_cycle != 0 && at < last_reset_cycle + 5000) k += num_out + 1;
         if (r.last_commit_end + bound_cycles(
                 OutCommitSys + k * OutWordSys, OutCommitUtmi + k * OutWordUtmi) > at)
           lo = 0;
@@ -1150,8 +1150,9 @@ package mkv_tlm_pkg;
     endfunction
 
     // Iso OUT: never a handshake. A good DATA0 packet is taken when a buffer is free and
-    // dropped otherwise; the model sorts it as must (a buffer surely free), may, or dropped
-    // (both buffers surely full), and iso_resolve() matches the memory at DONE.
+    // dropped otherwise; the model sorts it, from the write responses seen so far and the
+    // crossing bounds, as must (a buffer surely free), may, or dropped (both buffers surely
+    // full), and iso_resolve() matches the memory at DONE.
     function void check_iso_out(mkv_usb_txn t, mkv_ring_m r);
       iso_out_pkt_t p;
       int unsigned  occ_lo = 0;
