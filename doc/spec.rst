@@ -61,6 +61,7 @@ out_status word        request to ack seen, utmi -> sys            4         5
 X: IN sendable         last OBI read response of the packet's job  9 + 5k    9 + 4k
 X0: IN, no reads       job start condition, DMA port idle          14 + 5k   9 + 4k
 Y: OUT buffer free     last OBI write response of its job          3         5
+Y0: OUT, no writes     job start condition, DMA port idle          8         5
 OUT commit done        RxActive falling on the data packet         4 + 4k    8 + 5k
 Z: EP0 unlocked        acknowledge write granted, and the DMA      26 + 5k   21 + 4k
                        transactions in flight then answered
@@ -72,6 +73,7 @@ Z: EP0 unlocked        acknowledge write granted, and the DMA      26 + 5k   21 
   X0 adds pick, load, R seen (5 sys) for a zero-length job, which starts once armed, after
   the ring's previous job and with a buffer free.
 * Y: response, release, R + 1 (3 sys); the R Gray bit (3 utmi); view and record (2 utmi).
+  Y0 adds pick and load (5 sys) for a packet with nothing to write (a ZLP, no room left).
 * OUT commit: while it is in flight the ring shows no free buffer (prot).
 * Z: EP0 IN flush marker (2 sys) and its in_status word; flush done to regs and the
   unlock slot (2 sys); cmd scanner (1 sys), at most three words ahead (one in flight, run,
