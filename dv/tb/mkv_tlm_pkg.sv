@@ -1841,7 +1841,8 @@ package mkv_tlm_pkg;
           r.obuf.delete();
           r.last_commit_end = 0;
           r.ack_hist.delete();
-          r.seq_floor = rsp_seq;
+          // The floors stay: the device took this reset long before the host's reset ended,
+          // and arms written since may already have read (new transfers use new addresses).
           // dma aborts every job: writes not yet confirmed by DONE may be cut short.
           if (!r.dir_in && (r.busy || r.end_q.size() != 0)) writes_uncertain(r);
           if (r.dir_in && r.busy) r.stale = r.pkts;
