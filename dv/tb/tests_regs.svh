@@ -1148,7 +1148,6 @@
         if (env.fw.in_err_cnt[ring] != errs) begin
           int unsigned bad;
           if (err_addr == 0) tb_fail($sformatf("IN ring %0d: IN_ERR without an OBI err", ring));
-          env.wait_us(5);  // the host's view of the last handshake first
           bad = env.sb.in_err_index(ring, err_addr);
           env.sb.in_err_keep(ring, bad);
           env.in_pipe[ring].truncate_in_nth(first_nth + i, bad * env.in_pipe[ring].mps);
@@ -1180,8 +1179,6 @@
         env.fw.wait_sys(32);
         if (env.fw.out_err_cnt[ring] != errs) begin
           if (err_addr == 0) tb_fail($sformatf("OUT ring %0d: OUT_ERR without an OBI err", ring));
-          // At full speed dma writes the packet before the host has seen its handshake.
-          env.wait_us(5);
           env.mem.clear_err_ranges();
           env.sb.out_err_requeue(ring, err_addr);
           err_active = 1'b0;
@@ -1312,20 +1309,6 @@
         ctrl_busy = 1'b0;
         for (int unsigned us = $urandom_range(hs ? 20 : 60, 2); us > 0 && !ctrl_stop; us--)
         env.wait_us(1);
-      end
-    endtask
-
-    // Firmware answers each SETUP after a few microseconds, as a CPU would. (The bench's own
-    // answer loop can acknowledge a full-speed SETUP before the host has seen its ACK, which
-    // the scoreboard does not expect.)
-    task ctrl_answer_loop();
-      int unsigned seen = env.fw.setup_cnt;
-      forever begin
-        env.phy.wait_cycles(16);
-        if (env.fw.setup_cnt == seen) continue;
-        env.wait_us($urandom_range(hs ? 2 : 6, hs ? 0 : 3));
-        seen = env.fw.setup_cnt;
-        env.ctrl_answer(setup_decode(env.fw.setup_data));
       end
     endtask
 
@@ -1498,9 +1481,7 @@
       inj_pct = plusarg_int("inj_pct", 4);
       obi_err_pct = plusarg_int("obi_err_pct", 25);
       env.bring_up(hs);
-      fork
-        ctrl_answer_loop();
-      join_none
+      env.ctrl_on = 1'b1;  // the bench firmware answers each SETUP
       // Phases apart from the last end in a reset; the last one may suspend in the middle.
       for (int unsigned p = 0; p < resets; p++) phase(1'b1);
       phase(1'b0, suspends != 0);
@@ -1534,33 +1515,13 @@
       if (plusarg_int("resp_classes", 0) != 0) check_resp_classes();
     endtask
 
-    // Every response-time answer class must have been seen at least once.
+    // Every response-time answer class must have been seen at least once (full speed has no
+    // NYET, PING or high-bandwidth iso).
     function void check_resp_classes();
-      string classes[$] = '{
-          "in_data",
-          "in_nak",
-          "in_stall",
-          "out_ack",
-          "out_nak",
-          "out_nyet",
-          "out_stall",
-          "ping_ack",
-          "ping_nak",
-          "setup_ack",
-          "iso_in_data",
-          "iso_in_zlp"
-      };
-`ifdef MKV_ENV_RESP_CLASSES
-      foreach (classes[i]) begin
-        int unsigned n = env.resp_class_count(classes[i]);
-        if (!hs && classes[i] inside {"out_nyet", "ping_ack", "ping_nak", "iso_in_data", "iso_in_zlp"})
-          continue;
-        if (n == 0) tb_fail($sformatf("response class %s never seen", classes[i]));
-      end
-`else
-      tb_fail($sformatf("response classes (%0d) not checked: env.resp_class_count is not in this bench",
-                        classes.size()));
-`endif
+      string classes[$];
+      classes = '{"in_data", "in_nak", "in_stall", "out_ack", "out_nak", "out_stall", "setup_ack"};
+      if (hs) classes = {classes, '{"iso_zlp", "out_nyet", "ping_ack", "ping_nak", "ping_stall"}};
+      env.require_responses(classes);
     endfunction
   endclass
 
