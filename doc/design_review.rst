@@ -110,8 +110,9 @@ and a review of the RTL followed; their cases are in the second table.
 Second review and RTL review
 ----------------------------
 
-Cases found by a second reading of the plan (R-1 to R-5) and by reading the RTL (R-6,
-R-7). Each was run as a directed test; the design was fixed where it failed.
+Cases found by a second reading of the plan (R-1 to R-5), by reading the RTL (R-6, R-7,
+R-9), by new tests of the release work (R-8, R-10, R-11) and by the formal proofs (R-12).
+Each was run as a directed test or proof; the design was fixed where it failed.
 
 .. list-table::
    :header-rows: 1
@@ -155,6 +156,31 @@ R-7). Each was run as a directed test; the design was fixed where it failed.
    * - R-7
      - low
      - A read response with no transaction outstanding (left from before a reset of this block alone) pops an empty tag FIFO and corrupts a slot's outstanding count; the dma stalls.
-     - A response with the tag FIFO empty is dropped.
-     - no test: the bench's OBI memory never answers without a request (reasoned only)
+     - A response with the tag FIFO empty is dropped; nothing else changes.
+     - dma/stray_rsp_* (an unasked response, with and without err, at idle, between jobs and during traffic; both configurations); dma checker a_stray_rsp_no_pop, a_stray_rsp_no_response, a_stray_rsp_tag_count
+   * - R-8
+     - high
+     - A PHY that raises TxReady on the first TxValid cycle (no SYNC delay; a ULPI link adapter drives TxReady from NXT) takes the PID and asks for payload byte 0 before word 0 has left the RAM: the first byte is wrong and CRC16 is computed over the wrong byte, so the host accepts corrupted data.
+     - TxValid rises only once payload word 0 is in the prefetch; prot issues an early read of word 0 on the cycle it registers the IN request, so the response stays at 4 cycles.
+     - pkt/tx_pace_hs_*, pkt/tx_pace_fs_*, pkt/tx_handshake_* (TxReady at once, after the SYNC time, random, mixed); tb/bulk_smoke_txready_*, tb/throughput_txready_*, tb/fs_smoke_txready_*
+   * - R-9
+     - medium
+     - dma job-slot control fields and tag FIFO entries had no reset (masked by valid bits): X loads into commit fields in an X-propagating simulation or a netlist started from X.
+     - Reset on every control flop; only RAM-wrapper data flops stay unreset, each named with its reason in syn/reset_waivers.txt.
+     - make elab (every flop reset unless waived; every dma and regs flop has an enable)
+   * - R-10
+     - medium
+     - wake_irq_o was a flop after the LineState synchronizer: 3rd aon edge normally, 4th when the synchronizer's first stage resolves late.
+     - wake_irq_o from the synchronized line through an AND with a stable state flop, ORed with its sticky flop: same edge as clk_req_o.
+     - tb/wake_sweep_edges, tb/wake_sweep_window, tb/wake_sweep_late, tb/wake_sweep_late_window (K phase swept across the aon period; late resolution injected by the bench); lpm checker a_wake_latency, a_line_wake_irq_direct
+   * - R-11
+     - medium
+     - RWAKE_REQ written again within about two aon cycles of its clear: lpm_aon still sees the old level low-to-high as the served request and drops the new one; no K at the next suspend.
+     - The served request is released one aon edge after the ack of its RWAKE_DONE or RESUMED_BY_HOST word returns.
+     - tb/rwake_rerequest_0_1, tb/rwake_rerequest_2_3 (rewrite 0-3 aon cycles after the clear); lpm checker a_rwake_not_lost
+   * - R-12
+     - low
+     - Found by ``make formal`` with free clocks: two releases of one ring inside one period of the receiving clock change both Gray bits of R between two samples, so the receiver can read the code for R + 3 for one cycle (IN ring, sys side; OUT ring, prot's free count reads 3).
+     - None. IN: prot releases at most once per utmi_clk cycle, slower than sys_clk at the specification's clocks. OUT: an invalid code can only be seen once both releases have happened, and prot saturates the free count at two, which is then exact.
+     - make formal: pbuf_in_occ sys_view, pbuf_out_occ free (expected failures with their counterexamples)
 

@@ -380,10 +380,17 @@ WAKING            1           1        ``clk_ack_i`` and flag low -> ACTIVE
   ``dma_lpm_quiescent`` rises once no job, OBI transaction, commit, release or
   flush is left, and falls when a resume or bus reset evt releases the stop.
   Arms written after the evt wait for that release.
-* Wake detector: LineState armed from suspend entry; any non-J raises
-  ``clk_req_o`` from the synchronizer (by the 3rd aon edge), sets
-  ``wake_irq_o`` and ``WAKE_STATUS.HOST_RESUME``. ``wake_irq_o`` falls when
-  software writes 1 to HOST_RESUME (``regs_lpm_wake_ack``).
+* Wake detector: LineState armed from suspend entry; any non-J (SE0, K, SE1)
+  raises ``clk_req_o`` and ``wake_irq_o`` on the same aon edge, both straight
+  from the synchronizer's output through an AND with stable state flops (and,
+  for ``wake_irq_o``, an OR with its sticky flop), then sets
+  ``WAKE_STATUS.HOST_RESUME`` on the next edge. With A1 the first aon edge after
+  the line leaves J, both rise on A2, or on A3 when the synchronizer's first
+  stage resolves late: never later than the 3rd edge. ``wake_irq_o`` falls when
+  software writes 1 to HOST_RESUME (``regs_lpm_wake_ack``). HOST_RESUME means
+  "the line left J": a resume is confirmed by INT_STATUS.RESUME at the end of
+  the host's K, or by BUS_RESET; after noise the device returns to SUSPENDED by
+  itself.
 * Access wake: in SUSPENDED ``clk_req_o`` follows the OBI subordinate
   req, ``regs_lpm_busy`` (granted, response pending) and any sys <-> aon
   handshake still open; USB stays suspended. The register port's manager may
@@ -399,6 +406,10 @@ WAKING            1           1        ``clk_ack_i`` and flag low -> ACTIVE
 * Remote wakeup: ``RWAKE_REQ`` with ``CTRL.RWAKE_EN``, granted in SUSPENDED
   5 ms after suspend entry; lpm_utmi sends a 2 ms K. A line wake in the same aon
   cycle wins: no K, ``RESUMED_BY_HOST``. No grant while ``CTRL.RUN`` = 0.
+  ``RWAKE_REQ`` reads 1 from the write until the sys_clk edge on which regs
+  takes the RWAKE_DONE or RESUMED_BY_HOST word; a 1 written after that edge is
+  a new request (lpm_aon releases the served one only once that word's ack has
+  returned), so no request is lost.
 * Software detach in suspend: ``CTRL.RUN`` = 0 (written through an access
   wake) reaches lpm_aon as ``regs_lpm_run``; in SUSPEND_ENTRY or SUSPENDED it
   goes to WAKING with the wake detector disarmed, so utmi_clk restarts and the
@@ -408,7 +419,9 @@ WAKING            1           1        ``clk_ack_i`` and flag low -> ACTIVE
   ``wake_irq_o``, no RESUME interrupt): software knows it detached. While RUN =
   0 the device stays ACTIVE with its clocks requested and detects no suspend.
   ``STATUS.SUSPENDED`` and dma's stop keep their values until the bus reset
-  that follows RUN = 1.
+  that follows RUN = 1: the host resets a newly attached device before using it
+  (USB 2.0 sections 7.1.7.5, 9.1.2) and that reset aborts every ring, so
+  firmware arms after BUS_RESET.
 
 ========================  =====================================================
 sys net                   meaning
