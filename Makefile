@@ -72,3 +72,12 @@ clean:
 
 .PHONY: all lint elab test sim synth clean FORCE $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) \
         $(addprefix run-,$(RUN_NAMES))
+
+# ---------------------------------------------------------------------------
+# mutants: the one-line faults of dv/mutants/mutants.csv, each applied to a copy of
+# rtl/ and dv/ under $(BUILD)/mutants/ and run against its test (doc/mutants.rst)
+# ---------------------------------------------------------------------------
+mutants:
+	NPROC=$(NPROC) BUILD=$(BUILD) dv/mutants/run_mutants.py
+
+.PHONY: mutants
