@@ -1820,6 +1820,7 @@ package mkv_tests_pkg;
   `include "tests_ctrl.svh"
   `include "tests_iso.svh"
   `include "tests_regs.svh"
+  `include "tests_mut.svh"
 
   function automatic mkv_test create_test(string name, mkv_env env);
     case (name)
@@ -1941,6 +1942,7 @@ package mkv_tests_pkg;
         if (t == null) t = create_ctrl_test(name, env);
         if (t == null) t = create_iso_test(name, env);
         if (t == null) t = create_regs_test(name, env);
+        if (t == null) t = create_mut_test(name, env);
         return t;
       end
     endcase
