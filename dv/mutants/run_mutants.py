@@ -125,6 +125,11 @@ def main():
             sys.exit(f"mutants: {tool} not found on PATH")
     with open(TABLE, newline="") as f:
         rows = list(csv.DictReader(f))
+    for r in rows:  # old and new are RST inline literals, so the table page shows them as written
+        for key in ("old", "new"):
+            if not (r[key].startswith("``") and r[key].endswith("``")):
+                sys.exit(f"mutants: {r['id']}: {key} text is not written as ``...``")
+            r[key] = r[key][2:-2]
     if any(r["notes"].startswith("equivalent, eqy") for r in rows) and shutil.which("eqy") is None:
         sys.exit("mutants: eqy not found on PATH")
     if sum(r["notes"].startswith("waived:") for r in rows) > 2:
