@@ -36,7 +36,7 @@ no comments, declarations, enum members, port lists or begin/end), 2,892 lines a
     | grep -vE '^[^:]+:[0-9]+:\s*(//|(logic|localparam|parameter|input|output|inout|typedef|wire|genvar|import|module|function|task|package)\b|\.|(begin|end)\b\s*(:|$)|[A-Z][A-Za-z0-9]*\s*=\s*[0-9]+'"'"'[bdh][0-9a-fA-F_]+,?\s*(//.*)?$)' \
     | shuf --random-source=<(yes 20261219)
 
-Seed 20261219, GNU coreutils 9.7 ``shuf``, tree of release 1.0 before the mutation work.
+Seed 20261219, GNU coreutils 9.7 ``shuf``, on the rtl/ of commit 45a51a4 (before this work).
 The shuffled list was walked in order; each line was classed as control (FSM state,
 handshake, enable, select, counter, condition) or data (words, addresses, lengths, tags,
 byte enables), and the first 15 of each class that admit a meaningful one-line fault were
