@@ -140,3 +140,12 @@ formal:
 	JOBS=$(FORMAL_JOBS) FORMAL_LONG=$(FORMAL_LONG) dv/formal/run_formal.sh $(FORMAL_DIR)
 
 .PHONY: formal
+
+# ---------------------------------------------------------------------------
+# mutants: the one-line faults of dv/mutants/mutants.csv, each applied to a copy of
+# rtl/ and dv/ under $(BUILD)/mutants/ and run against its test (doc/mutants.rst)
+# ---------------------------------------------------------------------------
+mutants:
+	NPROC=$(NPROC) BUILD=$(BUILD) dv/mutants/run_mutants.py
+
+.PHONY: mutants

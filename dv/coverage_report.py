@@ -12,6 +12,7 @@ import sys
 
 LINE_MIN = 90.0  # overall, lines and branches
 UNIT_MIN = 85.0  # every unit, lines and branches
+RESPONSE_MAX = 8  # utmi_clk cycles, RxActive falling on the token to TxValid
 CONFIG_LISTS = ["rtl/mkv_usbdev_composite.f", "rtl/mkv_usbdev_single.f"]
 EXCLUSIONS = "dv/coverage.vlt"
 # Unit of an RTL file by name prefix; the shared cells go with the wrappers.
@@ -71,6 +72,24 @@ def data_files(specs):
             else:
                 errors.append(f"no coverage data from the current {binary} for {name} ({dat}): run make test")
     return found
+
+
+def response_classes(specs):
+    """Worst response and answer count per class from the MEASURE lines of every test log."""
+    classes = {}
+    for spec in specs:
+        for log in glob.glob(os.path.join(spec.split(":")[2], "*.log")):
+            for line in open(log, errors="replace"):
+                if not line.startswith("MEASURE response_cycles "):
+                    continue
+                m = re.match(r"MEASURE response_cycles (\w+) worst (\d+) count (\d+)$", line.strip())
+                if not m:
+                    errors.append(f"{log}: cannot parse '{line.strip()}'")
+                    continue
+                worst, count, tests = classes.get(m.group(1), (0, 0, 0))
+                classes[m.group(1)] = (max(worst, int(m.group(2))), count + int(m.group(3)),
+                                       tests + (int(m.group(3)) != 0))
+    return classes
 
 
 def read_exclusions():
@@ -234,6 +253,18 @@ def main():
         out.append(f"  {module + '.' + name:58} {hits:10}  {where[key]}")
         if not hits:
             errors.append(f"cover point {module}.{name} ({where[key]}) never hit")
+
+    out.append("")
+    out.append("Response time per answer class, RxActive falling to TxValid, over every test "
+               f"(each needs an answer, worst <= {RESPONSE_MAX} utmi_clk cycles)")
+    classes = response_classes(args.specs)
+    if not classes:
+        errors.append("no response_cycles lines in the test logs")
+    for name, (worst, count, tests) in sorted(classes.items()):
+        verdict = "ok" if count and worst <= RESPONSE_MAX else "FAIL"
+        if verdict != "ok":
+            errors.append(f"answer class {name}: worst {worst}, {count} answers")
+        out.append(f"  {name:12} worst {worst:3}  answers {count:8}  in {tests:4} tests   {verdict}")
 
     out.append("")
     out.append("Largest holes per unit (uncovered lines and branch arms, file:line range)")
