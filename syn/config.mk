@@ -1,12 +1,14 @@
-# OpenROAD flow configuration: mkv_usbdev composite configuration on ASAP7 (synthesis and STA).
+# OpenROAD flow configuration of mkv_usbdev on ASAP7. MKV_CFG selects the shipped configuration:
+# composite (make synth: synthesis and STA) or single (make pnr: the whole flow to a routed block).
 MKV_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+MKV_CFG  ?= composite
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = mkv_usbdev_composite
-export DESIGN_NICKNAME = mkv_usbdev_composite
+export DESIGN_NAME     = mkv_usbdev_$(MKV_CFG)
+export DESIGN_NICKNAME = mkv_usbdev_$(MKV_CFG)
 
-# RTL list of the composite configuration; the clock gate wrapper is swapped for the ASAP7 ICG.
-MKV_RTL := $(filter-out rtl/mkv_clk_gate.sv,$(shell grep -v '^//' $(MKV_ROOT)/rtl/mkv_usbdev_composite.f))
+# RTL list of the configuration; the clock gate wrapper is swapped for the ASAP7 ICG.
+MKV_RTL := $(filter-out rtl/mkv_clk_gate.sv,$(shell grep -v '^//' $(MKV_ROOT)/rtl/mkv_usbdev_$(MKV_CFG).f))
 export VERILOG_FILES = $(addprefix $(MKV_ROOT)/,$(MKV_RTL)) $(MKV_ROOT)/syn/mkv_clk_gate_asap7.sv
 export SDC_FILE      = $(MKV_ROOT)/syn/constraints.sdc
 
@@ -27,3 +29,7 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan of the layout run (single-function: about 40,000 cells and 2 macros).
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
