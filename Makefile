@@ -119,12 +119,17 @@ sim: $(BUILD)/tb_top_composite/sim
 synth:
 	syn/synth.sh $(BUILD)/synth
 
+# Layout of the single-function configuration (OpenROAD flow, ASAP7) and its sign-off read at
+# the WC and BC corners; not in CI (about two hours on 8 cores).
+pnr:
+	syn/pnr.sh $(BUILD)/pnr
+
 FORCE:
 
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint elab test sims test-times coverage sim synth clean FORCE \
+.PHONY: all lint elab test sims test-times coverage sim synth pnr clean FORCE \
         $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) $(addprefix run-,$(RUN_NAMES))
 
 # ---------------------------------------------------------------------------
@@ -146,6 +151,6 @@ formal:
 # rtl/ and dv/ under $(BUILD)/mutants/ and run against its test (doc/mutants.rst)
 # ---------------------------------------------------------------------------
 mutants:
-	NPROC=$(NPROC) BUILD=$(BUILD) dv/mutants/run_mutants.py
+	NPROC=$(NPROC) BUILD=$(BUILD) VFLAGS='$(VFLAGS_SIM) $(VFLAGS_COV)' dv/mutants/run_mutants.py
 
 .PHONY: mutants

@@ -21,6 +21,9 @@ foreach lib {$wc_libs} { read_liberty \$lib }
 read_verilog $results/1_2_yosys.v
 link_design mkv_usbdev_composite
 read_sdc $root/syn/constraints.sdc
+# Before placement the synchronized resets are unbuffered nets: their recovery and removal are
+# timed by make pnr after the reset tree is built, not here.
+set_false_path -to [all_registers -async_pins]
 check_setup -verbose > $work/check_setup.rpt
 report_checks -path_delay max -group_path_count 5 -fields {fanout} -digits 1 > $work/timing.rpt
 report_checks -path_delay max -group_path_count 5 -from [all_registers -clock_pins] -digits 1 > $work/timing_reg2reg.rpt

@@ -29,8 +29,9 @@ BENCHES = {
     "tb_top_composite": ("tb", "tb_top", "tests_composite.txt", []),
     "tb_top_single": ("tb", "tb_top", "tests_single.txt", ["+define+MKV_CFG_SINGLE"]),
 }
-VFLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-          "--x-assign", "unique", "--x-initial", "unique"]
+# Verilator flags of the Makefile's test builds (given by `make mutants`), so that every
+# object a mutant leaves unchanged is a ccache hit from the test run's own build.
+VFLAGS = os.environ.get("VFLAGS", "").split()
 
 
 def test_args(bench, test):
@@ -50,14 +51,26 @@ def build(work, bench, log):
     """Build the bench in work/obj: returns (ok, seconds)."""
     bdir, top, _, defines = BENCHES[bench]
     env = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(BUILD / "ccache"),
-               CCACHE_BASEDIR=str(OUT), CCACHE_NOHASHDIR="1", TMPDIR="/tmp")
+               CCACHE_BASEDIR=str(ROOT), CCACHE_NOHASHDIR="1", TMPDIR="/tmp")
     threads = max(1, NPROC // JOBS)
-    cmd = ["verilator", *VFLAGS, "-j", str(threads), *defines, "-f", f"dv/{bdir}/{top}.f",
-           "--top-module", top, "-o", "sim", "-Mdir", "obj"]
+    verilate = ["verilator", *VFLAGS, *defines, "-f", f"dv/{bdir}/{top}.f", "--top-module", top,
+                "-o", "sim", "-Mdir", "obj"]
+    compile_cpp = ["make", "-s", f"-j{threads}", "-C", "obj", "-f", f"V{top}.mk", "OBJCACHE=ccache"]
     t0 = time.monotonic()
     with open(log, "w") as f:
-        built = subprocess.run(cmd, cwd=work, env=env, stdout=f, stderr=subprocess.STDOUT)
-    return built.returncode == 0, time.monotonic() - t0
+        ok = all(subprocess.run(cmd, cwd=work, env=env, stdout=f, stderr=subprocess.STDOUT).returncode == 0
+                 for cmd in (verilate, compile_cpp))
+    return ok, time.monotonic() - t0
+
+
+def passed_in_test_run(bench, test):
+    """The unmutated test passed in the last `make test` with the bench's current binary."""
+    result = BUILD / "logs" / bench / f"{test}.result"
+    binary = BUILD / bench / "sim"
+    if not (result.is_file() and binary.is_file()) or result.stat().st_mtime < binary.stat().st_mtime:
+        return False
+    first = result.read_text().splitlines()[:1]
+    return bool(first) and first[0].split() == [test, "PASS"]
 
 
 def run(work, bench, test, log):
@@ -120,6 +133,8 @@ def run_eqy(row, log):
 
 
 def main():
+    if not VFLAGS:
+        sys.exit("mutants: VFLAGS not set (run it through make mutants)")
     for tool in ("verilator", "ccache"):
         if shutil.which(tool) is None:
             sys.exit(f"mutants: {tool} not found on PATH")
@@ -145,7 +160,13 @@ def main():
 
     # The unmutated design must pass every test used: otherwise a kill proves nothing.
     # These builds also fill the ccache for the mutants of each bench.
+    # A test that passed in the last `make test` (same sources, same flags) is not run again:
+    # that run's builds also filled the ccache.
     base_jobs = sorted({(r["bench"], r["test"]) for r in rows if not r["notes"].startswith("equivalent")})
+    for b, t in base_jobs:
+        if passed_in_test_run(b, t):
+            print(f"base {b:18s} {t:28s} ok in make test", flush=True)
+    base_jobs = [(b, t) for b, t in base_jobs if not passed_in_test_run(b, t)]
     benches = sorted({b for b, _ in base_jobs})
 
     def base_build(bench):
