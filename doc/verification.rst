@@ -39,9 +39,32 @@ mkv_pbuf_checker                    W - R in {0,1,2}; one Gray step; handshake w
 mkv_dma_checker                     one job per ring; <= 4 outstanding; tag FIFO bounds
 mkv_prot_checker                    pkt_tx and pbuf handshakes; response timing
 mkv_regs_checker                    one response per granted access; tagged unlock
-mkv_lpm_checker                     wake within 3 aon_clk edges; 4-phase clk_req/ack;
-                                    SuspendM low only when suspended
+mkv_lpm_checker                     wake within 3 aon_clk edges, clk_req_o and wake_irq_o
+                                    straight from the synchronized line; 4-phase
+                                    clk_req/ack; SuspendM low only when suspended; a
+                                    rewritten remote-wakeup request is not lost; covers of
+                                    every lpm_aon and lpm_utmi state arc
+mkv_enable_checker                  ORs every flop enable of each dma and regs module
+                                    (SOF-idle figure; dma core only with its gate open)
+mkv_cover_checker                   the cover points below (endpoint type x answer, OBI
+                                    err points, hi-bw iso cuts, SETUP cases, resets)
+mkv_cdc_hs_checker,                 the properties proved by ``make formal``
+mkv_ring_occ_checker (+ _out),      (doc/formal.rst), as concurrent SVA in simulation
+mkv_dma_tag_checker,
+mkv_obi_sub_formal_checker
 ==================================  ====================================================
+
+Every top-level test prints ``MEASURE response_cycles <class> worst <n> count <m>`` for
+the twelve answer classes (IN data, NAK, STALL; iso zero-length DATA0; OUT ACK, NYET,
+NAK, STALL; PING ACK, NAK, STALL; SETUP ACK); an answer over 8 cycles fails the test, and
+``make coverage`` fails unless every class was answered somewhere in the suite. The
+reference model judges every NAK, NYET and locked-EP0 answer against the crossing bounds
+of doc/spec.rst and prints ``MEASURE crossing_window_answers``.
+
+``dv/reset_determinism.sh`` runs one top-level test with the same stimulus seed and two or
+more initial-state seeds and compares a trace of every control output from the first
+cycle after reset; it is run by hand (not in ``make test``); ``make elab`` checks the reset
+of every flop structurally.
 
 Requirements to tests
 ---------------------
@@ -69,14 +92,19 @@ wake latency <= 3 aon_clk                      tb/wake_latency (MEASURE, K in SU
                                                and during suspend entry); tb/wake_sweep_*
                                                (K phase swept over the aon_clk period,
                                                first synchronizer stage resolving late)
-remote-wakeup request rewritten at its clear   tb/rwake_rerequest_* (0-3 aon_clk cycles)
+remote-wakeup request rewritten at its clear   tb/rwake_rerequest_* (0-3 aon_clk cycles); lpm has
+                                               no configuration parameter, so each sweep point
+                                               runs in one configuration
+TxReady at once, after SYNC, random            pkt/tx_pace_*, tx_handshake_*; tb/*_txready_*
 C header against the RTL                       tb/regs_header (header through DPI-C)
 bad input: CRC, PID, RxError, babble, address  tb/bad_input, pkt/rx_*
 mixed constrained random                       tb/mixed_random_* (bulk, interrupt, EP0
                                                control, iso IN mult 1-3 and iso OUT at HS;
                                                OBI err, latency and stall changes, HS and
                                                FS resets, suspend in traffic, aborts)
-full speed                                     tb/fs_smoke, tb/mixed_random (FS seeds),
+full speed                                     tb/fs_smoke, tb/fs_frame (single: FRAME
+                                               against the host's frame numbers),
+                                               tb/mixed_random (FS seeds),
                                                pkt/rx_data_fs, tx_data_fs, txrx_fs
 design-review findings                         doc/design_review.rst
 =============================================  ==========================================
