@@ -15,6 +15,7 @@ UNIT_MIN = 85.0  # every unit, lines and branches
 RESPONSE_MAX = 8  # utmi_clk cycles, RxActive falling on the token to TxValid
 CONFIG_LISTS = ["rtl/mkv_usbdev_composite.f", "rtl/mkv_usbdev_single.f"]
 EXCLUSIONS = "dv/coverage.vlt"
+MISSES = "dv/coverage_misses.txt"  # known misses of cover points, each with its reason
 # Unit of an RTL file by name prefix; the shared cells go with the wrappers.
 UNITS = [("pkt", ("mkv_pkt_", "mkv_crc_")), ("prot", ("mkv_prot",)),
          ("pbuf", ("mkv_pbuf", "mkv_ram_1r1w")), ("dma", ("mkv_dma",)),
@@ -72,6 +73,18 @@ def data_files(specs):
             else:
                 errors.append(f"no coverage data from the current {binary} for {name} ({dat}): run make test")
     return found
+
+
+def read_misses():
+    """Cover points that no test reaches yet: name -> reason (README known issues)."""
+    misses = {}
+    for line in open(MISSES):
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.strip().partition(" ")
+            if not reason.strip():
+                errors.append(f"{MISSES}: {name} has no reason")
+            misses[name] = reason.strip()
+    return misses
 
 
 def response_classes(specs):
@@ -248,11 +261,20 @@ def main():
     out.append("Cover points of the bound checkers (each needs a hit)")
     if not points:
         errors.append("no cover points in the data")
+    misses = read_misses()
     for key, hits in sorted(points.items()):
         module, name, _ = key
-        out.append(f"  {module + '.' + name:58} {hits:10}  {where[key]}")
-        if not hits:
+        known = misses.get(name)
+        out.append(f"  {module + '.' + name:58} {hits:10}  {where[key]}"
+                   + (f"  KNOWN MISS: {known}" if known and not hits else ""))
+        if not hits and not known:
             errors.append(f"cover point {module}.{name} ({where[key]}) never hit")
+    names = {name for _, name, _ in points}
+    for name in misses:
+        if name not in names:
+            errors.append(f"{MISSES}: {name} is no cover point")
+        elif all(hits for (_, n, _), hits in points.items() if n == name):
+            errors.append(f"{MISSES}: {name} is hit now; remove it from the list")
 
     out.append("")
     out.append("Response time per answer class, RxActive falling to TxValid, over every test "

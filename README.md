@@ -39,99 +39,55 @@ register subordinate and OBI DMA manager, and an always-on wake domain.
 - C register header in `sw/mkv_usbdev_regs.h`; specification in `doc/spec.rst`.
 
 ## Use
-Tools: Verilator 5.052, slang, Yosys with read_slang, GNU make, g++; for `make formal`
-SymbiYosys with yices and abc.
+Tools: Verilator 5.052, slang, Yosys with read_slang, GNU make, g++, Python 3, ccache;
+SymbiYosys with yices and abc for `make formal`; the OpenROAD flow at `$FLOW_HOME` for
+`make synth` and `make pnr`.
 
+- Test command: `make lint test elab coverage formal mutants`
+- `make test` builds each bench once per configuration with line, branch and cover-point
+  coverage on (assertions on, random initial state, fixed seeds) and runs every test list;
+  `make coverage` merges and reports the coverage data of that same run, so the coverage
+  run is the test run. `make mutants` reuses its builds and results.
 - Main top-level simulation (one bulk OUT and one bulk IN end to end): `make sim`
-- Test command: `make lint test elab`
-- Formal proofs of the handshake crossing, ring occupancy, dma tag FIFO and register OBI
-  port: `make formal` (doc/formal.rst)
+- Outside CI: `make synth` (composite: synthesis and slow-corner STA), `make pnr`
+  (single-function: layout and sign-off read at both corners).
 
 `rtl/mkv_usbdev_composite.f` and `rtl/mkv_usbdev_single.f` list the RTL of each
-configuration; `dv/` holds the benches (test inputs in `dv/tests/cases/`), `syn/` the
-elaboration, synthesis and timing scripts. `doc/` has the specification, the verification
-plan and the design-review table.
+configuration; `dv/` holds the benches (test inputs in `dv/tests/cases/`), the formal
+harnesses (`dv/formal`) and the mutant table (`dv/mutants`); `syn/` the elaboration,
+synthesis, layout and timing scripts. `doc/` has the specification, the verification plan,
+the formal results, the mutant table and the design-review table.
 
 ## Measured results
 Figures from `make test` (Verilator 5.052, fixed seeds), both configurations unless noted.
 
 | figure | requirement | measured | make target (bench/test) |
 |---|---|---|---|
-| RxActive falling to TxValid, worst over every device answer | <= 8 utmi_clk cycles | 4 cycles | `make test` (tb_top_*/every test) |
+| RxActive falling to TxValid, worst per answer class (IN data, NAK, STALL; iso ZLP; OUT ACK, NYET, NAK, STALL; PING ACK, NAK, STALL; SETUP ACK) | <= 8 utmi_clk cycles, every class seen | @RESP@ | `make test`, `make coverage` (every tb test) |
 | device NAKs, 64 back-to-back 512-byte bulk OUT packets, OBI read latency 40, gnt stalled 25 % | 0 | 0 | `make test` (tb_top_*/throughput) |
 | device NAKs, 64 back-to-back 512-byte bulk IN packets, same memory | 0 | 0 | `make test` (tb_top_*/throughput) |
-| bus-side bulk throughput, same runs | none stated | OUT 51.7 MB/s, IN 51.9-52.0 MB/s | `make test` (tb_top_*/throughput) |
+| bus-side bulk throughput, same runs | none stated | OUT 52.5-52.8 MB/s, IN 52.3 MB/s | `make test` (tb_top_*/throughput) |
+| device NAKs, 512-byte bulk OUT and IN interleaved, both rings' DMA on one OBI port, same memory | 0 | 0 both ways | `make test` (tb_top_*/bulk_both_ways) |
+| bus-side throughput, same run | none stated | OUT 26.7 MB/s, IN 26.4 MB/s | `make test` (tb_top_*/bulk_both_ways) |
 | DMA words per sys_clk cycle, 512-byte jobs, latency 40, 25 % stall | budget about 4/(L+2) = 0.095 | IN 0.0933, OUT 0.0948 | `make test` (tb_dma_*/throughput_*) |
 | turnaround timeout, PhyDelayCycles = 13 | HS 102 + 13, FS 90 + 13 | 115, 103 cycles | `make test` (tb_pkt/timer_*) |
 | non-aon clock edges over 10 ms of suspend (utmi_clk, sys_clk, every gated clock) | 0 | 0 | `make test` (tb_top_*/suspend_activity) |
-| sys_clk cycles with the dma clock gate off and the register block idle, HS idle with only SOFs, 20 ms | >= 90 % | 100.00 % (7,999,840 of 8,000,000) | `make test` (tb_top_*/sof_idle_enables) |
-| resume K on LineState to clk_req_o and wake_irq_o | <= 3 aon_clk cycles | 3 (clk_req_o after 2) | `make test` (tb_top_*/wake_latency) |
+| sys_clk cycles with every dma and regs flop enable low (dma core flops counted while their clock gate is open), HS idle with only SOFs, 4 ms | >= 90 % | 100.00 % (1,599,968 of 1,600,000) | `make test` (tb_top_*/sof_idle_enables) |
+| resume K on LineState to clk_req_o and wake_irq_o, K phase swept over the aon_clk period | <= 3 aon_clk cycles | 2 edges; 3 with the synchronizer's first stage resolving late (injected) | `make test` (tb_top_*/wake_latency, wake_sweep_*) |
 | iso IN underruns, mult 3, MPS 1024, bulk IN and OUT busy, OBI latency 40, gnt stalled 25 %, two SOFs lost | 0 | 0 | `make test` (tb_top_composite/iso_hibw) |
 | device remote-wakeup K | 1-15 ms | 2.0 ms | `make test` (tb_top_*/rwake_race) |
-| worst setup slack, composite, ASAP7 slow corner, after synthesis (ideal clocks, no wires) | >= 0 at 400 / 60 / 0.032768 MHz | sys +1126 ps, utmi +12995 ps, aon +24.4 us; TNS 0 | `make synth` |
-| cell count, composite, after synthesis | none stated | 56,418 standard cells + 8 fakeregfile_128x64 | `make synth` |
+| RTL line / branch coverage, overall | >= 90 % / >= 90 % | @COV@ | `make coverage` |
+| RTL line / branch coverage, worst unit | >= 85 % each | @COVUNIT@ | `make coverage` |
+| cover points of the verification plan hit | every one | @COVPTS@ | `make coverage` |
+| formal proofs (unbounded): mkv_cdc_hs, IN and OUT ring occupancy, dma tag FIFO, register OBI port | proved | @FORMAL@ | `make formal` (doc/formal.rst) |
+| one-line RTL mutants killed | 30, at most 2 waived | @MUT@ | `make mutants` (doc/mutants.rst) |
+| worst setup slack, composite, ASAP7 slow corner, after synthesis (ideal clocks, no wires) | >= 0 at 400 / 60 / 0.032768 MHz | sys +1126 ps, utmi +12995 ps, aon +24.4 us; TNS 0 (before this release's RTL changes) | `make synth` |
+| cell count, composite, after synthesis | none stated | 56,418 standard cells + 8 fakeregfile_128x64 (same run) | `make synth` |
+| CI (`bash .ci/run`) on a clean clone | within 120 min on 2 cores | @CI@ | `.ci/run` |
 
-`make synth` is not part of CI; it needs the OpenROAD flow at `$FLOW_HOME`.
+@COVTABLE@
 
 ## Known issues
 Features not yet built or not yet measured, and weaknesses found and left open:
 
-- Not built: `make coverage` (line and branch figures; the plan's cover points are listed
-  in doc/verification.rst with the tests meant to reach them, not measured), `make mutants`
-  and `make pnr`.
-- Timing is after synthesis only: no placement, clock tree or routing. Reset recovery and
-  removal are not timed before the reset tree is built.
-- The SOF-idle figure counts cycles with the dma clock-gate enable low and the register
-  block idle (no request, no access in flight, no status or event input); it does not
-  read every regs flop enable one by one.
-- wake_latency, access_wake, rwake_race, fs_suspend and several later power tests drive a
-  1 ms host resume K to keep run time down (suspend_activity keeps the 20 ms of USB 2.0
-  section 7.1.7.7).
-- Run time: `make lint test elab` took 15.3 minutes on 8 cores (179 CPU minutes of
-  simulation, measured with `.ci/run` on a clean clone); the power, iso and enumeration
-  tests simulate 3-10 ms each (1-3 minutes of wall time), so a 2-core machine needs an
-  estimated 90-95 minutes; both are over the 10-minute aim.
-- SET_ADDRESS: firmware must write DEV_ADDR before acknowledging the SETUP; otherwise the
-  new address waits for the next ACKed EP0 IN. The address word is stamped with the
-  newest SETUP regs has received: if a new SETUP lands between firmware reading a
-  SET_ADDRESS and writing DEV_ADDR, the address is taken for the new SETUP (firmware sees
-  the refused acknowledge and must write DEV_ADDR again).
-- Detached (RUN = 0): STATUS.SUSPENDED and the dma suspend stop keep their values until
-  the bus reset that follows RUN = 1, so an arm written while detached waits for it.
-- SOF timer: after four predicted microframes in a row the numbers hold until a good SOF;
-  five or more lost SOFs in a row leave FRAME behind until the next SOF. Kept on purpose:
-  with both clocks at 500 ppm (USB 2.0 sections 7.1.11, 7.1.12) a prediction may drift 7.5
-  cycles, so four stay inside the 60-cycle confirm window; a host that sends no SOF for
-  five microframes has stopped them (suspend follows after 3 ms of idle, USB 2.0 section
-  7.1.7.6), and the next good SOF sets FRAME again.
-- dma job table: the control fields of a job slot are not reset (masked by the slot's
-  valid bit); X can load into commit fields in X-propagating simulation.
-- dma: a read response with no transaction outstanding is dropped; no test drives one
-  (the bench's memory never answers without a request).
-- lpm_aon: a remote-wakeup request written again within about two aon_clk cycles of its
-  clear can be missed; a noise wake (K shorter than a resume) still reports HOST_RESUME.
-- wake_irq_o is a flop after the LineState synchronizer: it rises at the 3rd aon_clk edge in
-  simulation, the 4th if the synchronizer resolves late (clk_req_o meets 3 edges either way).
-- Ring occupancy crossing (`make formal`, doc/formal.rst): for IN rings the flush R := W
-  that changes both Gray bits is proven safe with free clocks and metastable
-  synchronizers; the same proof for OUT rings is undecided (abc pdr, 15 minutes of CPU).
-  Two releases of one ring inside one period of the other side's clock change both bits
-  of R between two samples, and the synchronizers may then read R + 3 for a cycle. OUT
-  rings (two dma releases within one utmi_clk cycle, about 6.7 sys_clk cycles; whether
-  the dma pipeline can do that is not checked): prot's free count reads 3, outside 0..2,
-  and prot answers as for 2 free (true: 2). IN rings (needs sys_clk slower than utmi_clk
-  or stopped): the sys side's W - R reads 3 and space.avail stays right. Both are known
-  failures in `make formal`.
-- Top-level model: it accepts a device NAK unless a buffer is provably free (steady NAKs are
-  caught by the throughput test and transfer time-outs only); it tells a stale SETUP reply
-  by the SETUP bytes, so two identical SETUPs back to back could confuse it; at full speed
-  it can see a firmware acknowledge or a DMA write before the host model has seen the
-  matching handshake, so mixed_random answers SETUPs from its own loop and waits before
-  checking an OBI err; the iso OUT model learns which packets were taken only at DONE;
-  bytes done are not checked for an iso IN transfer with dropped packets.
-- mixed_random: no bus resets at high speed (a HS reset needs 3 ms of idle first), iso only
-  at high speed and at mult 1 (hi-bw iso is in iso_hibw and dr9_cfg_refusal).
-- dr7_arm_suspend_entry checks "no DMA request in suspend" with a monitor in the test, not
-  a bound checker; dr10_reset_dma_gated cannot force the held-arm path (an idle device has
-  little to drain).
-- sof_ppm: the 1 ps time step gives +1002 and -1038 ppm for the two runs.
+@KNOWN@
