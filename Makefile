@@ -140,3 +140,15 @@ formal:
 	JOBS=$(FORMAL_JOBS) FORMAL_LONG=$(FORMAL_LONG) dv/formal/run_formal.sh $(FORMAL_DIR)
 
 .PHONY: formal
+
+# ---------------------------------------------------------------------------
+# gl: synthesis of the single-function configuration (OpenROAD flow, ASAP7), then bulk_smoke
+# on its netlist (Verilator, top-level bench) and the reset X-check from unknown flops
+# (Icarus, dv/gl/tb_xcheck.v); one line per check, fails on any miss. Not in CI.
+# ---------------------------------------------------------------------------
+GL_DIR ?= $(BUILD)/gl
+
+gl:
+	NPROC=$(NPROC) syn/gl.sh $(GL_DIR)
+
+.PHONY: gl

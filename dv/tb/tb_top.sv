@@ -5,6 +5,13 @@
 `else
 `define MKV_DUT mkv_usbdev_composite
 `endif
+// MKV_GL: the DUT is a flattened netlist; probes of its internals are left out, and the port
+// checkers are bound to the netlist's top (dv/gl/tb_gl_bind.sv).
+`ifdef MKV_GL
+`define MKV_PORT_SCOPE u_dut
+`else
+`define MKV_PORT_SCOPE u_dut.u_usbdev
+`endif
 
 module tb_top;
   timeunit 1ns; timeprecision 1ps;
@@ -145,9 +152,13 @@ module tb_top;
   assign irq_if.aon_clk   = aon_clk;
   assign irq_if.clk_req   = clk_req;
   assign irq_if.clk_ack   = clk_ack;
+`ifndef MKV_GL
   assign irq_if.aon_state = u_dut.u_usbdev.u_lpm_aon.state_q;
+`endif
   initial irq_if.clk_window = 1'b0;
+`ifndef MKV_GL
   assign irq_if.rwake_req = u_dut.u_usbdev.regs_lpm_rwake_req;
+`endif
 
   // Late-resolving synchronizer (test stimulus, no design change): when a test sets
   // line_sync_late together with a LineState change, the wake detector's synchronizer input
@@ -158,6 +169,7 @@ module tb_top;
     irq_if.line_sync_late = 1'b0;
     irq_if.line_sync_late_done = 1'b0;
   end
+`ifndef MKV_GL
   always @(posedge irq_if.line_sync_late) begin
     line_meta_hold = {
       u_dut.u_usbdev.u_lpm_aon.g_line_sync[1].u_sync.meta_q,
@@ -169,10 +181,12 @@ module tb_top;
     release u_dut.u_usbdev.u_lpm_aon.utmi_line_state_i;
     irq_if.line_sync_late_done = 1'b1;
   end
+`endif
 
   // SOF idle: sys_clk cycles with every flop enable of the dma and regs units low
   // (mkv_enable_checker per module instance; dma core modules count only with their clock
   // gate open).
+`ifndef MKV_GL
   mkv_enable_idle_counter #(
       .NumFree (16),
       .NumGated(8)
@@ -234,6 +248,7 @@ module tb_top;
       .window_i(irq_if.clk_window),
       .edges_o(irq_if.clk_edges)
   );
+`endif
 
   always @(clk_req, irq_if.irq, utmi_if.suspend_m) begin
     if ($test$plusargs("verbose")) begin
@@ -247,6 +262,7 @@ module tb_top;
   always @(posedge utmi_clk) irq_if.utmi_cycle <= irq_if.utmi_cycle + 1;
 
   initial irq_if.in_commit_count = 0;
+`ifndef MKV_GL
   always @(posedge sys_clk) begin
     if (u_dut.u_usbdev.dma_pbuf_in_commit.valid && u_dut.u_usbdev.pbuf_dma_in_commit_ready) begin
       irq_if.in_commit_count <= irq_if.in_commit_count + 1;
@@ -256,6 +272,7 @@ module tb_top;
   end
 
   mkv_ctrl_trace u_ctrl_trace ();  // +ctrl_trace=<file>: control outputs for reset_determinism.sh
+`endif
 
   mkv_env  env;
   mkv_test test;
@@ -335,12 +352,12 @@ module tb_top;
     env.settle();
     env.report();
     foreach (test.measures[i]) $display("%s", test.measures[i]);
-    u_dut.u_usbdev.u_resp_time_checker.report();
-    if (env.host.worst_rsp != u_dut.u_usbdev.u_resp_time_checker.worst_q) begin
+    `MKV_PORT_SCOPE.u_resp_time_checker.report();
+    if (env.host.worst_rsp != `MKV_PORT_SCOPE.u_resp_time_checker.worst_q) begin
       tb_fail($sformatf(
               "host measured worst response %0d, checker %0d",
               env.host.worst_rsp,
-              u_dut.u_usbdev.u_resp_time_checker.worst_q
+              `MKV_PORT_SCOPE.u_resp_time_checker.worst_q
               ));
     end
     $display("TEST PASSED");
