@@ -26,6 +26,8 @@ if grep -n -w initial "${cells[@]}" "$root/dv/models/fakeregfile_128x64.sv"; the
 fi
 
 # Synthesis of the current RTL.
+grep -q 'mkv_usbdev_$(MKV_CFG)' "$root/syn/config.mk" ||
+  { result FAIL synth "syn/config.mk does not select the configuration by MKV_CFG"; exit 1; }
 netlist=$work/syn/results/asap7/mkv_usbdev_single/base/1_2_yosys.v
 rm -rf "$work"/syn/{results,logs,reports,objects}
 mkdir -p "$work/syn"
@@ -70,7 +72,9 @@ for checker in u_utmi_checker u_resp_time_checker u_dma_obi_checker u_reg_obi_ch
 done
 if [[ -x $tb/sim ]]; then
   t0=$SECONDS
-  "$tb/sim" +test=bulk_smoke +seed=1001 +verilator+rand+reset+2 +verilator+seed+1001 >"$work/bulk_smoke.log" 2>&1
+  # Line-buffered (stdbuf), so that the log of this long run can be read while it runs.
+  $(command -v stdbuf >/dev/null && echo stdbuf -oL) "$tb/sim" +test=bulk_smoke +seed=1001 \
+    +verilator+rand+reset+2 +verilator+seed+1001 >"$work/bulk_smoke.log" 2>&1
   rc=$?
   if ((rc == 0)) && grep -q '^TEST PASSED' "$work/bulk_smoke.log" && ! grep -q 'TEST FAILED' "$work/bulk_smoke.log" &&
      grep -q '^response-time checker: [1-9]' "$work/bulk_smoke.log"; then
