@@ -19,8 +19,10 @@ ERROR                   the old text does not match exactly one line of the file
 EQUIVALENT              the row says ``equivalent, eqy`` and ``dv/mutants/<id>.eqy`` proves it
 ======================  =================================================================
 
-Before any mutant, every test in the table runs on the unmutated copy and must pass;
-otherwise the target stops. The target fails on any error or any survivor whose notes do not
+Before any mutant, every test in the table must pass on the unmutated design: a test that
+passed in the last ``make test`` with the bench's current binary counts (the mutant builds
+use the same Verilator flags and ccache as that run, so only the objects a fault changes
+are compiled again); any other runs on an unmutated copy first. Otherwise the target stops. The target fails on any error or any survivor whose notes do not
 start with ``waived:`` (at most two rows may). It prints one line per mutant with its build
 and run time and closes with ``N passed, M failed`` (killed and equivalent count as passed).
 ``JOBS`` mutants run at once (default ``nproc``), each Verilator build with

@@ -50,7 +50,8 @@ SymbiYosys with yices and abc for `make formal`; the OpenROAD flow at `$FLOW_HOM
   run is the test run. `make mutants` reuses its builds and results.
 - Main top-level simulation (one bulk OUT and one bulk IN end to end): `make sim`
 - Outside CI: `make synth` (composite: synthesis and slow-corner STA), `make pnr`
-  (single-function: layout and sign-off read at both corners).
+  (single-function: layout and sign-off read at both corners), `make gl` (single-function
+  netlist: bulk_smoke in the top-level bench, and the reset check from X in Icarus).
 
 `rtl/mkv_usbdev_composite.f` and `rtl/mkv_usbdev_single.f` list the RTL of each
 configuration; `dv/` holds the benches (test inputs in `dv/tests/cases/`), the formal
