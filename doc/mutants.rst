@@ -69,13 +69,12 @@ that this page shows them as they are; the runner takes the text between them.
 Results
 -------
 
-Run with ``make mutants NPROC=2 JOBS=2`` on a shared 8-core machine (Verilator 5.052,
-ccache 4.11): ``30 passed, 0 failed``; all 30 killed, none waived, no ``.eqy`` proof
-needed. The whole run took 1,082 s with the ccache left by the run before it: about 10
-minutes for the three unmutated bases and their 17 tests (tb_top_single build 161 s, its
-six tests 17-105 s each), then per mutant tb_pbuf 6-8 s build and 0-1 s run, tb_dma_single 5-6 s and
-0-5 s, tb_top_single 11-196 s and 0-85 s. From an empty ccache expect about 50 minutes, as
-the first run below.
+``make mutants`` on a clean clone, 8 cores, right after ``make test`` (its builds and
+results reused; Verilator 5.052, ccache 4.11): ``30 passed, 0 failed`` in 387 s; all 30
+killed, none waived, no ``.eqy`` proof needed. Per mutant: tb_pbuf 17-151 s build, 0-2 s
+run; tb_dma_single 17-102 s build, 0 s run; tb_top_single 24-246 s build, 1-134 s run.
+The line numbers in the table are those of the draw; the runner finds each line by its
+text, which still matches exactly one line of this RTL.
 
 The first run, with the tests first chosen for each row, took 2,929 s (cold ccache for the
 mutants; unmutated bases 10-185 s to build) and left six survivors. Five were killed by

@@ -64,7 +64,7 @@ Figures from `make test` (Verilator 5.052, fixed seeds), both configurations unl
 
 | figure | requirement | measured | make target (bench/test) |
 |---|---|---|---|
-| RxActive falling to TxValid, worst per answer class (IN data, NAK, STALL; iso ZLP; OUT ACK, NYET, NAK, STALL; PING ACK, NAK, STALL; SETUP ACK) | <= 8 utmi_clk cycles, every class seen | @RESP@ | `make test`, `make coverage` (every tb test) |
+| RxActive falling to TxValid, worst per answer class (IN data, NAK, STALL; iso ZLP; OUT ACK, NYET, NAK, STALL; PING ACK, NAK, STALL; SETUP ACK) | <= 8 utmi_clk cycles, every class seen | 4 cycles in each of the 12 classes (every class seen) | `make test`, `make coverage` (every tb test) |
 | device NAKs, 64 back-to-back 512-byte bulk OUT packets, OBI read latency 40, gnt stalled 25 % | 0 | 0 | `make test` (tb_top_*/throughput) |
 | device NAKs, 64 back-to-back 512-byte bulk IN packets, same memory | 0 | 0 | `make test` (tb_top_*/throughput) |
 | bus-side bulk throughput, same runs | none stated | OUT 52.5-52.8 MB/s, IN 52.3 MB/s | `make test` (tb_top_*/throughput) |
@@ -77,18 +77,115 @@ Figures from `make test` (Verilator 5.052, fixed seeds), both configurations unl
 | resume K on LineState to clk_req_o and wake_irq_o, K phase swept over the aon_clk period | <= 3 aon_clk cycles | 2 edges; 3 with the synchronizer's first stage resolving late (injected) | `make test` (tb_top_*/wake_latency, wake_sweep_*) |
 | iso IN underruns, mult 3, MPS 1024, bulk IN and OUT busy, OBI latency 40, gnt stalled 25 %, two SOFs lost | 0 | 0 | `make test` (tb_top_composite/iso_hibw) |
 | device remote-wakeup K | 1-15 ms | 2.0 ms | `make test` (tb_top_*/rwake_race) |
-| RTL line / branch coverage, overall | >= 90 % / >= 90 % | @COV@ | `make coverage` |
-| RTL line / branch coverage, worst unit | >= 85 % each | @COVUNIT@ | `make coverage` |
-| cover points of the verification plan hit | every one | @COVPTS@ | `make coverage` |
-| formal proofs (unbounded): mkv_cdc_hs, IN and OUT ring occupancy, dma tag FIFO, register OBI port | proved | @FORMAL@ | `make formal` (doc/formal.rst) |
-| one-line RTL mutants killed | 30, at most 2 waived | @MUT@ | `make mutants` (doc/mutants.rst) |
+| RTL line / branch coverage, overall | >= 90 % / >= 90 % | lines 99.4 %, branches 98.8 % | `make coverage` |
+| RTL line / branch coverage, worst unit | >= 85 % each | lpm: lines 97.1 %, branches 96.2 % | `make coverage` |
+| cover points of the verification plan hit | every one | 135 of 157 (22 listed misses, below) | `make coverage` |
+| formal proofs (unbounded): mkv_cdc_hs, IN and OUT ring occupancy, dma tag FIFO, register OBI port | proved | mkv_cdc_hs, IN ring occupancy, dma tag FIFO, register OBI port proved (abc pdr, k-induction); OUT ring occupancy proved with `FORMAL_LONG=1` only; two expected failures (review R-12) | `make formal` (doc/formal.rst) |
+| one-line RTL mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, no equivalence proof needed | `make mutants` (doc/mutants.rst) |
 | worst setup slack, composite, ASAP7 slow corner, after synthesis (ideal clocks, no wires) | >= 0 at 400 / 60 / 0.032768 MHz | sys +1126 ps, utmi +12995 ps, aon +24.4 us; TNS 0 (before this release's RTL changes) | `make synth` |
 | cell count, composite, after synthesis | none stated | 56,418 standard cells + 8 fakeregfile_128x64 (same run) | `make synth` |
-| CI (`bash .ci/run`) on a clean clone | within 120 min on 2 cores | @CI@ | `.ci/run` |
+| CI (`bash .ci/run`) on a clean clone | within 120 min on 2 cores | 8 cores: about 42 min (lint 7 s, test 32.0 min, elab 7 s, coverage 5 s, formal 2.9 min run beside test, mutants 6.5 min); 2 cores: not measured, over the limit by CPU time (known issues) | `.ci/run` |
 
-@COVTABLE@
+Coverage per unit (`make coverage`, the same run as `make test`, both configurations merged;
+line = lcov line record, branch = decision arm, doc/verification.rst says exactly):
+
+| unit | lines | branches |
+|---|---|---|
+| pkt | 269/272 98.9 % | 112/114 98.2 % |
+| prot | 664/669 99.3 % | 235/240 97.9 % |
+| pbuf | 478/478 100.0 % | 192/193 99.5 % |
+| dma | 667/667 100.0 % | 305/305 100.0 % |
+| lpm | 297/306 97.1 % | 153/159 96.2 % |
+| regs | 360/360 100.0 % | 182/182 100.0 % |
+| wrappers | 38/38 100.0 % | 15/15 100.0 % |
+| overall | 2773/2790 99.4 % | 1194/1208 98.8 % |
+
+No RTL line is excluded. 135 of the 157 cover points are hit; the 22 that no test reaches
+yet are listed, each with what it needs, in `dv/coverage_misses.txt` (`make coverage`
+fails on any other cover point with no hit, and on a listed one that is hit).
 
 ## Known issues
 Features not yet built or not yet measured, and weaknesses found and left open:
 
-@KNOWN@
+- Layout, gate-level checks, power figures and release 1.0 are not done. One layout attempt
+  ran on the RTL before this release's fixes (TxReady pacing, wake outputs, resets and
+  named enables), with this SDC (crossings bounded, reset recovery and removal timed) and
+  ICGx4 clock gates: after global route, worst setup slack +1184 ps at WC, TNS 0, no setup
+  or hold violation, no max slew, cap or fanout violation, 6,636 um2 of cells at 43 %
+  utilization; it was stopped in the first detailed-routing iteration (5,061 DRC
+  violations open at 80 %) for lack of time, so it is no layout result. The flow has not
+  run on this RTL. `make gl` (outside CI) synthesizes this RTL's single-function netlist
+  (38,864 cells and 2 fakeregfile_128x64) and runs the Icarus reset check from X, which
+  passed with LineState at SE0 and at J (aon_clk run at 1 MHz to keep it short): every
+  control output known from the first cycle after its domain leaves reset. bulk_smoke on
+  the netlist (Verilator with the platform's cell models) runs at under 5 us of simulated
+  time per second and has not finished once, so the netlist test has no result. The
+  per-state power figures are not built; `make synth` figures predate these RTL changes.
+- CI time on 2 cores is not measured, and it would miss the limit: the 8-core run used
+  227 CPU minutes of simulation plus about 30 of builds, formal and mutants, so 2 cores
+  need at least about 130 minutes against the 120 allowed. Most of it is the power and
+  sweep tests (3-10 ms of simulated time each at 400 MHz sys_clk, 2-7 CPU minutes each).
+- 22 of the 157 cover points are not reached by any test yet (`dv/coverage_misses.txt`,
+  each with what it needs): OUT and PING NAK on control and bulk rings, an interrupt OUT
+  stall, single-word err jobs, a reset right after a read err, and lpm arcs (detach and
+  wake during suspend entry, chirp fall-back, events right after a resume EOP, a noise
+  wake).
+- `make formal` leaves out the OUT ring occupancy proof by default (about 12 CPU minutes of
+  abc pdr; `make formal FORMAL_LONG=1` runs it, and it passed when run). The proof that
+  the IN ring's sys-side view holds when sys_clk runs at least twice as fast as utmi_clk is
+  undecided and not in the target.
+- Gray occupancy (review table R-12; `make formal` expected failures): two releases of one
+  ring within one period of the receiving clock can show the code for R + 3 for one cycle.
+  IN rings need sys_clk slower than utmi_clk; OUT rings: the misread code implies both
+  releases happened, and prot saturates its free count at two, which is then exact.
+- SET_ADDRESS: firmware must write DEV_ADDR before acknowledging the SETUP; otherwise the
+  new address waits for the next ACKed EP0 IN. The address word is stamped with the
+  newest SETUP regs has received: if a new SETUP lands between firmware reading a
+  SET_ADDRESS and writing DEV_ADDR, the address is taken for the new SETUP (firmware sees
+  the refused acknowledge and must write DEV_ADDR again).
+- Detached (RUN = 0): STATUS.SUSPENDED and the dma suspend stop keep their values until
+  the bus reset that follows RUN = 1. The host resets a newly attached device before using
+  it (USB 2.0 sections 7.1.7.5, 9.1.2) and that reset aborts every ring, so firmware arms
+  after BUS_RESET; ABORT works while detached.
+- Wake: WAKE_STATUS.HOST_RESUME means "the line left J", within the 3 aon_clk cycles the
+  requirement allows; noise (a K shorter than a resume) reports it too, and the device
+  returns to SUSPENDED by itself. Firmware takes INT_STATUS.RESUME or BUS_RESET as the
+  confirmation. No test drives a noise wake.
+- Wake outputs: clk_req_o and wake_irq_o are an AND-OR of state flops and the synchronized
+  line; in two same-edge cases (a one-cycle non-J ending as the sticky flop rises, a
+  disarm on the edge the synchronized line rises) they stay glitch-free only by gate order,
+  and no synthesis constraint keeps that structure.
+- SOF timer: after four predicted microframes in a row the numbers hold until a good SOF;
+  five or more lost SOFs in a row leave FRAME behind until the next SOF. Kept on purpose:
+  with both clocks at 500 ppm (USB 2.0 sections 7.1.11, 7.1.12) a prediction may drift 7.5
+  cycles, so four stay inside the 60-cycle confirm window; a host that sends no SOF for
+  five microframes has stopped them (suspend follows after 3 ms of idle, USB 2.0 section
+  7.1.7.6), and the next good SOF sets FRAME again.
+- Iso: a microframe start (SOF or prediction) in the few cycles between an iso OUT token's
+  response record and its decision can drop that packet (not tested); for hi-bw iso IN in
+  the same window only a first-of-group buffer may go, so a lost SOF there can cost the
+  microframe's data (zero-length DATA0 and UNDERRUN).
+- Reference model: for a zero-length IN job or an OUT job with nothing to write, the
+  crossing bound starts only once the DMA port is idle, so under constant traffic a NAK on
+  such a job is never called an error; the count of words queued ahead is estimated from
+  the other rings with work; a NAK before any read response of the job is always
+  accepted; a read response left from a failed job could be matched to a new transfer
+  armed at the same address (no test does this).
+- mixed_random_hs_classes (both configurations) is a known failure: mixed_random's random
+  stimulus does not give every answer class on every seed (seed 637 has no OUT NAK, 1637
+  no IN NAK); `make coverage` checks every class over the whole suite.
+- The enable checker's bind lists (mkv_enable_checker) are kept by hand; no check links
+  them to the elaboration rule that every dma and regs flop has an enable.
+- Test weaknesses: the stray OBI response is injected only with nothing outstanding;
+  wake_sweep uses 4 K phases per run (each costs a 3.3 ms suspend); the iso framing sweep
+  uses MPS 16 only; mixed_random does at most one HS reset and one suspend per seed and
+  aborts only transfers the host has not started; wake_latency, access_wake, rwake_race,
+  fs_suspend and several later power tests drive a 1 ms host resume K (suspend_activity
+  keeps the 20 ms of USB 2.0 section 7.1.7.7); sof_ppm's 1 ps time step gives +1002 and
+  -1038 ppm; some single unit-bench seeds pass with real faults (doc/mutants.rst).
+- Mutant draw: `shuf --random-source=<(yes 20261219)` is a periodic byte stream, so the 30
+  rows are not spread evenly: 20 are in pbuf, and pkt, dma_ctx, dma_regfile and regs have
+  none.
+- `dv/reset_determinism.sh` (two runs with different initial state, traces compared) is
+  run by hand; with two initial-state seeds it misses a one-bit unreset flop about half
+  the time. `make elab`'s structural reset check is the CI check.
