@@ -67,7 +67,7 @@ Figures from `make test` (Verilator 5.052, fixed seeds), both configurations unl
 | RxActive falling to TxValid, worst per answer class (IN data, NAK, STALL; iso ZLP; OUT ACK, NYET, NAK, STALL; PING ACK, NAK, STALL; SETUP ACK) | <= 8 utmi_clk cycles, every class seen | 4 cycles in each of the 12 classes (every class seen) | `make test`, `make coverage` (every tb test) |
 | device NAKs, 64 back-to-back 512-byte bulk OUT packets, OBI read latency 40, gnt stalled 25 % | 0 | 0 | `make test` (tb_top_*/throughput) |
 | device NAKs, 64 back-to-back 512-byte bulk IN packets, same memory | 0 | 0 | `make test` (tb_top_*/throughput) |
-| bus-side bulk throughput, same runs | none stated | OUT 52.5-52.8 MB/s, IN 52.3 MB/s | `make test` (tb_top_*/throughput) |
+| bus-side bulk throughput, same runs | none stated | OUT 51.8 MB/s, IN 51.9-52.0 MB/s | `make test` (tb_top_*/throughput) |
 | device NAKs, 512-byte bulk OUT and IN interleaved, both rings' DMA on one OBI port, same memory | 0 | 0 both ways | `make test` (tb_top_*/bulk_both_ways) |
 | bus-side throughput, same run | none stated | OUT 26.7 MB/s, IN 26.4 MB/s | `make test` (tb_top_*/bulk_both_ways) |
 | DMA words per sys_clk cycle, 512-byte jobs, latency 40, 25 % stall | budget about 4/(L+2) = 0.095 | IN 0.0933, OUT 0.0948 | `make test` (tb_dma_*/throughput_*) |
