@@ -421,6 +421,18 @@ SUSPENDED         0           wake     non-J, remote-wakeup grant or RUN = 0 -> 
 WAKING            1           1        ``clk_ack_i`` and flag low -> ACTIVE
 ================  ==========  =======  =====================================================
 
+* Clock handshake: ``clk_req_o`` / ``clk_ack_i`` is four-phase with the chip's
+  clock controller and gates sys_clk only (utmi_clk follows SuspendM at the PHY).
+  ``clk_ack_i`` high means sys_clk runs. The controller raises it only while
+  ``clk_req_o`` is high, once sys_clk runs, and may stop sys_clk and lower it only
+  after ``clk_req_o`` has fallen, which happens only in SUSPENDED with the
+  register port closed. ``clk_req_o`` may rise again before ``clk_ack_i`` has
+  fallen: the register port can reopen on the next aon_clk edge, so a stop the
+  controller has begun must take effect within one aon_clk cycle (30.5 us) of the
+  rise, or not at all. lpm_aon reads ``clk_ack_i`` (through ``mkv_sync``) only to
+  leave WAKING and never waits for its fall, so an ack that the controller has
+  not yet lowered after the last fall of ``clk_req_o`` also ends WAKING.
+
 * Suspend entry: the suspend evt latches dma's stop (no new picks);
   ``dma_lpm_quiescent`` rises once no job, OBI transaction, commit, release or
   flush is left, and falls when a resume or bus reset evt releases the stop.
@@ -457,8 +469,15 @@ WAKING            1           1        ``clk_ack_i`` and flag low -> ACTIVE
   edges and closed is seen, so the last sys_clk edge can never raise a gnt. A
   req while closed waits, held, for access wake; stop falls when req is seen.
 * Remote wakeup: ``RWAKE_REQ`` with ``CTRL.RWAKE_EN``, granted in SUSPENDED
-  5 ms after suspend entry; lpm_utmi sends a 2 ms K. A line wake in the same aon
-  cycle wins: no K, ``RESUMED_BY_HOST``. No grant while ``CTRL.RUN`` = 0.
+  on the aon_clk edge after lpm_aon's timer has counted 165 cycles (5.04 ms) in
+  SUSPEND_ENTRY and SUSPENDED from the edge on which it entered SUSPEND_ENTRY: at
+  the earliest the 166th edge after that one, 5.07 ms (USB 2.0 section 7.1.7.7:
+  the bus has then been idle for more than 8 ms); lpm_utmi sends a 2 ms K. A
+  grant on the edge where the synchronized line first shows a wake (A2, or A3
+  with late resolution) still wins: device K, RWAKE_DONE, no HOST_RESUME, no
+  ``wake_irq_o``. A line wake shown on an earlier edge wins: no K,
+  ``RESUMED_BY_HOST``; so does a request that reaches its synchronizer together
+  with the line (``tb/rwake_race``). No grant while ``CTRL.RUN`` = 0.
   ``RWAKE_REQ`` reads 1 from the write until the sys_clk edge on which regs
   takes the RWAKE_DONE or RESUMED_BY_HOST word; a 1 written after that edge is
   a new request (lpm_aon releases the served one only once that word's ack has
