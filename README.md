@@ -155,6 +155,15 @@ Features not yet built or not yet measured, and weaknesses found and left open:
   line; in two same-edge cases (a one-cycle non-J ending as the sticky flop rises, a
   disarm on the edge the synchronized line rises) they stay glitch-free only by gate order,
   and no synthesis constraint keeps that structure.
+- Remote wakeup against a host wake: a grant on the aon_clk edge where the synchronized
+  line first shows non-J wins (specification, lpm), and lpm_utmi starts the K as soon as
+  utmi_clk runs, before its 2.5 us line filter has run: the device K then overlays what
+  the host drives, its resume K (harmless) or a reset SE0 (2 ms of K during the reset).
+  No top-level test drives that edge; `tb/rwake_race` covers the line winning.
+- Clock controller: clk_req_o may rise again before clk_ack_i has fallen, and the register
+  port can reopen one aon_clk cycle later, so a controller must complete a stop it has
+  begun within that cycle (30.5 us). The bench's controller acts within 50 ns; no test
+  has a slower one, and nothing in the design checks it.
 - SOF timer: after four predicted microframes in a row the numbers hold until a good SOF;
   five or more lost SOFs in a row leave FRAME behind until the next SOF. Kept on purpose:
   with both clocks at 500 ppm (USB 2.0 sections 7.1.11, 7.1.12) a prediction may drift 7.5
