@@ -84,7 +84,7 @@ Figures from `make test` (Verilator 5.052, fixed seeds), both configurations unl
 | one-line RTL mutants killed | 30, at most 2 waived | 30 of 30 killed, none waived, no equivalence proof needed | `make mutants` (doc/mutants.rst) |
 | worst setup slack, composite, ASAP7 slow corner, after synthesis (ideal clocks, no wires; port delays, uncertainty, drive and load of syn/constraints.sdc) | >= 0 at 400 / 60 / 0.032768 MHz | sys +1057.7 ps, utmi +12656.2 ps, aon +24.4 us; TNS 0 | `make synth` |
 | cell count, composite, after synthesis | none stated | 56,911 standard cells + 8 fakeregfile_128x64 (same run) | `make synth` |
-| CI (`bash .ci/run`) on a clean clone, empty HOME | within 120 min on 2 cores | 2 cores (taskset, nproc 2): 83.5 min (builds 5 min, test 63.3 min, elab and coverage 8 s, formal 1.4 min, mutants 13.7 min); 8 cores shared with a layout run: 39.4 min to the end of coverage, then formal and mutants 7.3 min | `.ci/run` |
+| CI (`bash .ci/run`) on a clean clone, empty HOME | within 120 min on 2 cores | 2 cores (taskset, nproc 2): 83.5 min (builds 5 min, test 63.3 min, elab and coverage 8 s, formal 1.4 min, mutants 13.7 min); 8 cores, machine otherwise idle: 21.7 min (builds 1.4 min, test 14.4 min, elab and coverage 6 s, formal 1.3 min, mutants 4.4 min) | `.ci/run` |
 | layout, single-function, ASAP7, WC and BC corners, stated clocks, port delays on every port | every net routed, no router DRC violation, no negative setup or hold slack | all nets routed, 0 DRC violations, no slew, cap or fanout violation; worst setup slack WC sys +593.0 ps, utmi +12,204.7 ps, aon +24.4 us; worst hold slack BC sys +9.9 ps, utmi +20.0 ps, aon +23.9 ps (WC +38.3, +72.0, +77.7 ps); recovery +1,350.6 ps, removal +23.4 ps (BC); 42,573 cells (6,270 um2) and 2 macros in a 15,722 um2 core; 2,980 s on 6 cores | `make pnr` |
 | reset from X, single-function netlist in Icarus, LineState at SE0 and at J | every control output known after reset | passed | `make gl` |
 
@@ -120,8 +120,8 @@ Features not yet built or not yet measured, and weaknesses found and left open:
 - `make synth` times setup only: before clock trees the input ports that go straight into
   flops show hold misses of up to -35 ps with ideal clocks; `make pnr` repairs and times
   hold after the clock trees (table above).
-- CI time on 2 cores: 83.5 min (measured, table above); inside the 120 minutes, but far from
-  the half-hour aim. Most of it is the power and sweep tests (3-10 ms of simulated time
+- CI time on 2 cores: 83.5 min (measured, table above); inside the 120 minutes with 36 min
+  to spare (8 cores: 21.7 min). Most of it is the power and sweep tests (3-10 ms of simulated time
   each at 400 MHz sys_clk, 2-7 CPU minutes each) and the top-level tests' high-speed
   bring-up (about 1.7 ms, 10-15 CPU seconds per test).
 - 18 of the 157 cover points are not reached by any test yet (`dv/coverage_misses.txt`,
